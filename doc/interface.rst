@@ -1,0 +1,693 @@
+..
+   =============================================================================
+   interface.rst : Nuoro-RDC interface specification
+   =============================================================================
+
+##################################
+Nuoro-RDC Interface Specification
+##################################
+
+.. sectnum::
+
+Design
+======
+
+Nuoro-RDC is the timing-recovery and detection engine of a hard-disk read
+channel. It takes one word of eight 6-bit ADC samples per cycle of the 400 MHz
+word clock, interpolates the bit-rate samples of the current zone at a phase
+set by a numerically controlled oscillator (NCO), equalizes them to a
+four-coefficient partial-response target and detects them with six
+sliding-block Viterbi engines. A framer finds the sync mark and delivers the
+data bits of each sector, with their equalized samples, on an AXI4-Stream
+port. Servo wedges are demodulated by a maximum-likelihood estimator onto a
+second stream. Software controls the block through APB4.
+
+This document states what is seen at the ports and registers, fully enough
+that a bit-exact reference model can be written from it. Every arithmetic
+step that affects a delivered value is given with its number format and
+rounding. The internal pipeline is free except where a latency is stated.
+
+Sections marked *Planned* describe behaviour whose logic is not yet in the
+RTL. In the current build the NCO runs open loop at a programmed step and
+phase (preset mode), the servo stream and ``irq_o`` are held idle, and the
+registers of the planned units read as zero.
+
+Conventions
+-----------
+
+The following conventions hold throughout.
+
+* A word is one cycle of ``clk_i``. Word index *w* counts ADC words at the
+  port, and word *w* is the word presented on ``adc_data_i`` in the cycle that
+  ends with edge *w* of ``clk_i``. That edge is the capture edge of word *w*.
+* The bit index counts bit-rate samples produced by the NCO since the end of
+  ``rst_ni``, starting at zero. Every unit downstream of the NCO keeps the same
+  count, because no bit is ever dropped or repeated inside the block.
+* ``>>>`` is an arithmetic right shift that rounds toward minus infinity.
+  ``sat_N(v)`` clamps *v* to the range of an *N*-bit two's-complement number.
+  ``round_S(v)`` is ``(v + 2^(S-1)) >>> S``, which rounds halves upward.
+* UQm.f is an unsigned fixed-point number with *m* integer and *f* fraction
+  bits. Sm.f is the signed two's-complement equivalent.
+* A quantity at a negative index (a sample or bit before the first one) is
+  zero.
+
+Ports
+=====
+
+Port list
+---------
+
+The top-level module is ``nrc_top``. Its ports are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 6 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Word clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Word-clock domain reset, active low, asynchronous assertion
+   * - ``pclk_i``
+     - in
+     - 1
+     - APB clock, asynchronous to ``clk_i``
+   * - ``preset_ni``
+     - in
+     - 1
+     - APB domain reset, active low, asynchronous assertion
+   * - ``adc_data_i``
+     - in
+     - 48
+     - Eight 6-bit two's-complement samples. Bits [6k+5:6k] hold lane *k*,
+       lane 0 is the earliest sample. Valid every cycle
+   * - ``read_gate_i``
+     - in
+     - 1
+     - Read gate from the formatter, synchronous to ``clk_i``
+   * - ``servo_gate_i``
+     - in
+     - 1
+     - Servo gate from the formatter, synchronous to ``clk_i``
+   * - ``vga_code_o``
+     - out
+     - 8
+     - VGA gain code to the AFE, registered
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Data stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Data stream ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - Eight lanes of one byte. Bit 7 of a byte is the detected data bit,
+       bits 6:0 the equalized sample (S6.0). Lane 0 is bits [7:0] and
+       carries the earliest bit
+   * - ``m_axis_tkeep_o``
+     - out
+     - 8
+     - Live lanes of the beat
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``m_axis_tuser_o``
+     - out
+     - 5
+     - Bit 0 start of packet, bit 1 sector bad, bits 4:2 error cause
+   * - ``servo_tvalid_o``
+     - out
+     - 1
+     - Servo result valid (*Planned*, held low)
+   * - ``servo_tready_i``
+     - in
+     - 1
+     - Servo result ready
+   * - ``servo_tdata_o``
+     - out
+     - 32
+     - Servo result (*Planned*, held zero)
+   * - ``apb_psel_i`` ... ``apb_pslverr_o``
+     - 
+     - 
+     - APB4 completer: ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``,
+       ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``, ``prdata[31:0]``,
+       ``pready``, ``pslverr``, on ``pclk_i``
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, on ``pclk_i`` (*Planned*, held low)
+
+Every output is driven from a flop, except ``apb_pready_o``,
+``apb_prdata_o`` and ``apb_pslverr_o``, which are driven from flops of the APB
+domain through a multiplexer.
+
+Clocks and resets
+-----------------
+
+``clk_i`` runs the whole datapath, the register file and both output streams.
+``pclk_i`` runs only the APB side of the register bridge. Each reset is
+asserted asynchronously and released through a two-flop synchronizer in its
+own domain, so the logic leaves reset on the second rising edge of its clock
+after the reset input rises.
+
+While ``rst_ni`` is asserted, and until its release has passed the
+synchronizer, the datapath, the register file and both output streams are in
+reset. Both TVALID outputs are low, TREADY inputs are ignored,
+``vga_code_o`` holds its reset value (128) and every register holds its reset
+value.
+
+The APB side keeps a core-in-reset flag. The flag is captured by a flop that
+``rst_ni`` sets asynchronously and that ``pclk_i`` clears, and it is passed
+through a two-flop ``pclk_i`` synchronizer that ``rst_ni`` does not reset. The
+APB side acts only on the synchronized flag, so PREADY and PSLVERR change only
+on ``pclk_i`` edges. The synchronized flag is seen two to three ``pclk_i``
+edges after ``rst_ni`` falls and clears three to five ``pclk_i`` edges after
+the word-clock logic has left reset.
+
+While the synchronized flag is set, every APB access completes in its access
+phase with PSLVERR high, PRDATA zero and no effect. An access that is waiting
+for the word-clock side when the flag sets also completes with PSLVERR and no
+effect. A write that had already reached the register file is undone by the
+reset of the register file itself.
+
+While ``preset_ni`` alone is asserted the datapath keeps running on its
+programmed configuration and the register file keeps its contents. An access
+in flight when ``preset_ni`` asserts is abandoned. Whether a write in flight at
+that moment took effect is free, and a write is applied wholly or not at all.
+
+An access in the first ``pclk_i`` cycle after either reset ends completes
+normally once the core-in-reset flag is clear.
+
+ADC input and gates
+-------------------
+
+``adc_data_i``, ``read_gate_i`` and ``servo_gate_i`` are sampled together on
+every rising edge of ``clk_i``. The gate values sampled with word *w* form
+the word's sideband, and every unit acts on the sideband of the samples it
+processes, not on the live port. A bit takes the sideband of the word in
+which the NCO produced it.
+
+The read gate rises within 8 bits of the start of the preamble and stays high
+until the pad that follows the data has been read. The servo gate is high for
+the whole servo wedge.
+
+VGA code and AFE
+----------------
+
+``vga_code_o`` selects the AFE gain. The gain applied to the read signal is
+``2^((code - 128) / 32)``. A value that appears on ``vga_code_o`` after edge
+*t* applies to the ADC words presented from cycle *t* + 4 onward.
+
+With AGC disabled (``CTRL.AGC_EN`` = 0) the code is the VGA field of the
+selected zone, registered. The gain loop itself is *Planned*.
+
+Data stream
+-----------
+
+The data stream follows AXI4-Stream. TVALID, TDATA, TKEEP, TLAST and TUSER
+hold their values while TVALID is high and TREADY is low.
+
+A beat has eight lanes of one byte. Lane *i* occupies ``tdata[8i+7:8i]``. Bit
+7 is the postcoded data bit and bits 6:0 are the equalized sample of that bit
+(section `Equalizer`_). Data bit 0 of a sector (the bit after the sync mark)
+is in lane 0 of the packet's first beat, and bit *j* is in lane *j* mod 8 of
+beat *j* div 8. Every beat but the last has TKEEP = 0xFF. The last beat has
+TLAST high and TKEEP set for its live lanes, which form a prefix (0x00, 0x01,
+0x03, ... 0xFF).
+
+TUSER is defined in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - SOP
+     - First beat of a packet
+   * - 1
+     - BAD
+     - Sector bad. Set on the last beat only
+   * - 4:2
+     - CAUSE
+     - Error cause (table below). Zero unless BAD is set. Last beat only
+
+The error causes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - Sector complete
+   * - 1
+     - NO_PREAMBLE
+     - Preamble not found in time (*Planned*)
+   * - 2
+     - SYNC_MISS
+     - No mark within tolerance inside the sync window
+   * - 3
+     - READ_EARLY
+     - Read gate fell before the data and 16 pad bits
+   * - 4
+     - SERVO_EARLY
+     - Servo gate rose inside the sector where no split was programmed
+   * - 5
+     - LOSS_OF_LOCK
+     - Slicer error over threshold; the sector still completes (*Planned*)
+   * - 6
+     - OVERFLOW
+     - A beat was dropped at the full skid buffer
+   * - 7
+     - (reserved)
+     - Never sent
+
+Every acquisition attempt produces exactly one packet, in attempt order.
+A packet is one or more beats, the first with SOP and the last with TLAST.
+A packet of one beat carries both.
+
+Servo stream
+------------
+
+*Planned.* ``servo_tvalid_o`` is held low.
+
+APB
+---
+
+The APB4 completer has 32-bit data and a 12-bit byte address. Accesses to
+addresses that are not a multiple of 4 are decoded with ``paddr[1:0]``
+ignored. ``pprot`` is ignored. An access holds PREADY low for a few
+``pclk_i`` cycles while it crosses to the word-clock domain and back.
+
+An access completes with PSLVERR high and no effect when any of the
+following holds:
+
+* the core-in-reset flag is set,
+* the address is not mapped,
+* a write has ``pstrb`` other than 0xF,
+* a write goes to a register whose access type is RO.
+
+A read of a write-only field returns zero. Reserved bits read as zero and
+ignore writes.
+
+Datapath
+========
+
+Sample front end
+----------------
+
+The front end captures every ADC word with its sideband at the capture edge.
+Lane *k* of word *w* is sample ``x[8w + k]``, a signed 6-bit value.
+
+The DC estimate ``dc`` is S5.10 in a 16-bit register, reset to zero. For every
+word *w* whose sideband has the read gate high and the servo gate low, with
+``CTRL.DC_EN`` = 1, it is updated once.
+
+.. code-block:: text
+
+   sum = x[8w] + ... + x[8w+7]                     (S8.0)
+   err = (sum << 7) - dc                            (S6.10)
+   dc  = sat_16(dc + (err >>> DC_CTRL.SHIFT))
+
+The interpolator outputs of word *w* use the estimate after the update for
+word *w* (``dc_w``). The front end also provides a separately registered
+DC-free copy of each sample for the servo estimator and the preamble
+correlator, ``xd[n] = 4·x[n] - (dc_{w-2} >>> 8)`` in S7.2 (9 bits), where
+*w* is the word that holds sample *n*. Its consumers are *Planned*.
+
+NCO
+---
+
+The NCO works in sample units. Its frequency word ``step`` (UQ2.22) is the
+number of samples per bit, and its phase word ``P`` (UQ2.22) is the position
+of the first bit of the next word relative to that word's lane 0. Bit *k* of
+word *w* lies at position
+
+.. code-block:: text
+
+   p_k = P_w + k·step        (k = 0, 1, ...)
+
+and word *w* produces ``n_w`` bits, the number of these positions that are
+below 8. Then ``P_{w+1} = P_w + n_w·step - 8``. Because ``P`` is below
+``step`` and ``step`` lies in [1, 2.25], ``n_w`` is between 3 and 8 and the
+phase ``P/step`` stays in [0, 1). The NCO clamps ``step`` to [0x400000,
+0x900000].
+
+In preset mode (``CTRL.PRESET_MODE`` = 1) the NCO is loaded when an attempt
+starts (section `Attempts`_). For the start word *w* it uses ``P_w =
+PHASE_PRESET`` and ``step`` = the STEP field of the selected zone, and it
+keeps that step until the next load. After reset ``P_0`` is zero and
+``step`` is the STEP field of zone 0. The NCO never stops: with the read gate
+low it flywheels at its held step.
+
+*Planned.* With ``CTRL.PRESET_MODE`` = 0 the timing loop and the acquisition
+machine set the NCO.
+
+Interpolator
+------------
+
+Each position ``p_k`` splits into a sample index ``m = floor(p_k)`` (0 to
+7) and a phase ``phi = floor(32·frac(p_k))`` (0 to 31). The bit-rate sample
+is
+
+.. code-block:: text
+
+   acc = sum_{t=-3..4} c[phi][t] · x[8w + m + t]  -  (dc_w >>> 2)
+   y   = sat_12(round_4(acc))                              (S7.4)
+
+so that ``y`` is in units of 1/16 ADC LSB. The taps reach three samples into
+word *w - 1* and four into word *w + 1*.
+
+The coefficient table ``c[phi][t]`` holds 10-bit signed values scaled by 256.
+It is a windowed sinc with the Hamming window of the timing-synchronization
+thesis, section 3.5.3, eq. 3.41 and 3.42, with cut-off at half the sample
+rate and a prototype of 256 taps (32 phases of 8). For phase ``phi`` and tap
+``t``:
+
+.. code-block:: text
+
+   u      = t - phi/32
+   h      = sinc(u) · (0.54 + 0.46·cos(pi·u/4))      sinc(0) = 1
+   c      = floor(256·h / H + 0.5)   where H = sum over t of h
+   c[phi][mc] -= (sum over t of c) - 256
+
+where ``mc`` is the tap nearest the position (``t = 0`` for ``phi`` < 16, else
+``t = 1``). Each phase therefore sums to exactly 256, which makes the DC
+subtraction in the interpolator exact. The table is generated by a committed
+script and the RTL package says so.
+
+Equalizer
+---------
+
+The equalizer is a 10-tap FIR over the bit-rate stream, in bit-index order
+across word boundaries.
+
+.. code-block:: text
+
+   acc_j = sum_{i=0..9} g_i · y_{j-i}
+   z_j   = sat_7(round_9(acc_j))
+
+The taps ``g_i`` are 10-bit signed (S3.6 with 32 as unit gain from ADC LSB
+to output LSB). ``z_j`` is the equalized sample of bit *j* and is the value
+delivered in bits 6:0 of the bit's byte.
+
+*Planned.* Sign-sign LMS adaptation of the taps. The taps then read back
+live.
+
+Target
+------
+
+The target has four signed 3-bit coefficients ``f0..f3`` and a unit ``U``
+(1 to 31). For NRZ bits ``b_j`` in {0, 1} with ``a_j = 2b_j - 1``, the
+target output is
+
+.. code-block:: text
+
+   q_j = f0·a_j + f1·a_{j-1} + f2·a_{j-2} + f3·a_{j-3}
+
+and the ideal equalized sample is ``U·q_j``. PR4 is (1, 0, -1, 0) and EPR4 is
+(1, 1, -1, -1). A target with every ``|U·q|`` at most 63 is supported.
+
+Compactor
+---------
+
+The compactor packs the bits of successive words into dense words of eight
+bits in bit-index order. Dense word *d* carries bits 8d to 8d + 7. It holds
+at most 15 samples and emits at most one dense word per cycle.
+
+Detector
+--------
+
+The detector cuts the equalized stream into blocks of 32 bits. Block *k*
+covers bits 32k to 32k + 31. Its window is bits 32k - 16 to 32k + 31 and is
+indexed *i* = 0 to 47 (bit ``32k - 16 + i``). Windows go round-robin to six
+engines. The detector is defined by the following steps, which the reference
+model reproduces exactly.
+
+**Trellis.** The state after bit *j* is ``s = 4·b_{j-2} + 2·b_{j-1} +
+b_j``. Each engine processes its window in 24 radix-4 steps. A step from
+state ``s`` (bits ``b_{j-2}, b_{j-1}, b_j``) takes bits ``b_{j+1}`` and
+``b_{j+2}`` to state ``s' = 4·b_j + 2·b_{j+1} + b_{j+2}``, and its metric is
+
+.. code-block:: text
+
+   PM'(s') = min over the four predecessors s of
+             PM(s) + BM(j+1) + BM(j+2)
+   BM(j)   = U·q_j^2 - 2·z_j·q_j
+
+where ``q_j`` is the target output of the bits on the path. Every state
+metric starts at zero before window bit 0. Metrics are compared exactly. A
+tie between predecessors is won by the lowest predecessor state index.
+
+**Survivors.** For each final state the engine keeps the survivor bits of
+window bits 13 to 47 and the final metric ``PM_k(s)``.
+
+**End state.** Block *k* is decided when engine *k + 1* has finished. Let
+``M`` be the minimum of ``PM_{k+1}`` and ``C`` the set of states with that
+metric. Each state in ``C`` names an end state ``E`` for block *k*: window
+bits 13, 14 and 15 of its survivor, as ``4·b13 + 2·b14 + b15``. Among these
+end states the chosen ``E_k`` is
+
+1. the one with the lowest ``PM_k(E)``, then
+2. among ties, one whose block-*k* survivor bits 13, 14 and 15 equal
+   ``E_{k-1}``, then
+3. among remaining ties, the lowest ``E``.
+
+``E_{-1}`` is zero. The 32 decided NRZ bits of block *k* are window bits 16
+to 47 of engine *k*'s survivor for ``E_k``. The tie rules keep a long run of
+samples with no transition (for example PR4 data of zeros after a 1⊕D²
+precoder) exact, because such a run leaves every constant-per-interleave path
+equal.
+
+**Postcoder.** The data bit is ``d_j = b_j`` (mode 0), ``b_j ⊕ b_{j-1}``
+(mode 1, 1⊕D) or ``b_j ⊕ b_{j-2}`` (mode 2, 1⊕D²), selected by
+``CTRL.POSTCODER``. Mode 3 is treated as mode 0.
+
+The detector emits ``(d_j, z_j)`` in bit-index order. It sustains eight bits
+per word indefinitely and never drops or repeats a bit.
+
+Sequencer
+=========
+
+Attempts
+--------
+
+An attempt starts on word *w* when the sideband of word *w* has the read gate
+high and the servo gate low, the read gate has been seen low since the
+previous attempt started (or since reset), and the event queue has room. Its
+start index ``B`` is the bit index of the first bit produced by word *w*.
+``SECTOR_BITS``, ``SPLIT_BITS`` and the sync settings are latched at the
+start, so a register write during an attempt applies to the next attempt.
+
+The attempt ends at its gate event, the first later word whose sideband has
+the read gate low or the servo gate high. Its end index ``F`` is the bit
+index of the first bit produced by that word. The start and end are passed
+to the framer through an in-order event queue that holds at least four
+events, and the framer judges both by bit index when those bits reach it.
+
+*Planned.* The acquisition states Search, Load, Acquire and Track of the
+timing loop, frequency and phase load from the preamble, split sectors at
+``SPLIT_BITS`` and loss of lock.
+
+Sync mark
+---------
+
+The sync mark is ``L = SYNC_CTRL.LENGTH`` bits long (8 to 32). Its first bit
+is ``SYNC_PATTERN[L-1]`` and its last ``SYNC_PATTERN[0]``. A mark starts at
+index ``m`` when the Hamming distance between the pattern and data bits ``m``
+to ``m + L - 1`` is at most ``SYNC_CTRL.TOLERANCE``. The framer accepts the
+first such ``m`` with
+
+.. code-block:: text
+
+   B + SYNC_WIN.LO <= m <= B + SYNC_WIN.HI
+
+Data bit 0 is then bit ``D = m + L``.
+
+Packet outcome
+--------------
+
+A mark is considered only when all its bits lie before the end index, that
+is ``m + L <= F``. The packet of an attempt follows the first of these rules
+that applies. READ_EARLY becomes SERVO_EARLY when the end was a servo-gate
+rise.
+
+1. No mark is accepted and the window was cut short (``F < B + SYNC_WIN.HI +
+   L``). The packet is one beat with TKEEP 0x00, SOP, TLAST, BAD and cause
+   READ_EARLY.
+2. No mark is accepted. The packet is one beat with TKEEP 0x00, SOP, TLAST,
+   BAD and cause SYNC_MISS.
+3. A mark is accepted. The packet carries data bits ``D`` to ``min(D +
+   SECTOR_BITS, F) - 1`` in order, and it is bad with cause READ_EARLY when
+   ``F < D + SECTOR_BITS + 16``. Its last beat carries the final data lanes.
+   A packet with no data bit is one beat with TKEEP 0x00.
+
+The framer may hold the last beat until the gate events have told it whether
+the packet is bad, which takes far less than the latency budget because the
+front of the pipeline runs about 40 words ahead of the framer.
+
+Output buffer
+-------------
+
+An 8-beat skid buffer sits in front of the data stream. A beat that finds
+the buffer full is dropped and its packet becomes bad with cause OVERFLOW.
+No further data beat of that packet is delivered. The packet is ended by one
+beat with TKEEP 0x00, TLAST, BAD and cause OVERFLOW, with SOP when no beat
+of the packet was delivered. That end beat waits in a holding register until
+the buffer has room. While it waits, no beat of a later packet is accepted.
+Each later attempt that reaches the buffer meanwhile is counted in a
+saturating 8-bit counter, and when room appears the held end goes first,
+followed by one beat for each counted attempt (TKEEP 0x00, SOP, TLAST, BAD,
+cause OVERFLOW). Packet order is therefore kept, and every attempt yields one
+packet, up to 255 waiting attempts.
+
+Latency
+-------
+
+With TREADY high, every data bit appears on the data stream within 64 words
+of the word that holds its sampling instant, in every zone. The sampling
+instant of bit *j* produced by word *w* is ``p_k`` of that word.
+
+Registers
+=========
+
+Register map
+------------
+
+Registers are 32 bits wide at byte offsets in the word-clock domain. The map
+is given in the following table. Access types are RW (read and write) and RO
+(read only). Every address not listed is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - [31:0] 0x4E524443
+   * - 0x004
+     - CTRL
+     - RW
+     - [3:0] ZONE, [4] PRESET_MODE, [5] PRESET_ON_READ, [6] DC_EN,
+       [7] AGC_EN, [8] ADAPT_EN, [10:9] POSTCODER
+   * - 0x008
+     - PHASE_PRESET
+     - RW
+     - [15:0] NCO phase at an attempt start in preset mode, UQ0.16 of a bit
+   * - 0x00C
+     - DC_CTRL
+     - RW
+     - [3:0] SHIFT, loop shift of the DC estimate
+   * - 0x010
+     - TARGET
+     - RW
+     - [2:0] F0, [6:4] F1, [10:8] F2, [14:12] F3 (each S2.0), [20:16] U
+   * - 0x014
+     - SYNC_PATTERN
+     - RW
+     - [31:0] mark pattern, first bit at [LENGTH-1]
+   * - 0x018
+     - SYNC_CTRL
+     - RW
+     - [5:0] LENGTH (8 to 32), [13:8] TOLERANCE
+   * - 0x01C
+     - SYNC_WIN
+     - RW
+     - [15:0] LO, [31:16] HI, mark start index relative to ``B``
+   * - 0x020
+     - SECTOR_BITS
+     - RW
+     - [19:0] data bits per sector (8 or more)
+   * - 0x024
+     - SPLIT_BITS
+     - RW
+     - [19:0] data bits before a wedge, zero for none (*Planned*)
+   * - 0x040 + 4i
+     - EQ_TAPi
+     - RW
+     - [9:0] tap ``g_i`` (i = 0 to 9), S3.6
+   * - 0x080
+     - STATUS
+     - RO
+     - [0] ATTEMPT, an attempt is open at the NCO. [1] PACKET, the framer is
+       inside a packet. [2] HOLD, an overflow end beat is waiting
+   * - 0x084
+     - NCO_STEP
+     - RO
+     - [23:0] step in use, UQ2.22
+   * - 0x088
+     - VGA_DC
+     - RO
+     - [7:0] VGA code, [31:16] DC estimate (S5.10)
+   * - 0x090
+     - PACKETS
+     - RO
+     - [31:0] packets delivered to the skid buffer, wrapping
+   * - 0x094
+     - BAD_PACKETS
+     - RO
+     - [31:0] packets with BAD set, wrapping
+   * - 0x100 + 16z
+     - ZONE_STEPz
+     - RW
+     - [23:0] step of zone z (z = 0 to 15), UQ2.22
+   * - 0x104 + 16z
+     - ZONE_VGAz
+     - RW
+     - [7:0] VGA preset of zone z
+
+The reset values are listed in the following table. Fields not listed reset
+to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Reset value
+   * - CTRL.POSTCODER
+     - 2 (1⊕D²)
+   * - DC_CTRL.SHIFT
+     - 8
+   * - TARGET
+     - PR4: F0 = 1, F2 = -1, U = 16
+   * - SYNC_CTRL.LENGTH
+     - 16
+   * - SYNC_WIN
+     - LO = 96, HI = 256
+   * - SECTOR_BITS
+     - 32768
+   * - EQ_TAP3
+     - 32
+   * - ZONE_STEPz
+     - ``floor(2^27 / (16 + z) + 0.5)``, the step of a 1.6 + 0.1z Gb/s zone
+   * - ZONE_VGAz
+     - 128
+
+A write to a register whose field a unit has latched (SECTOR_BITS,
+SPLIT_BITS, the sync settings, the zone at an attempt start) applies from
+the next attempt. Other fields apply within a few words of the write.

@@ -1,0 +1,208 @@
+// =============================================================================
+// nrc_pkg.sv : shared types and widths of Nuoro-RDC
+// =============================================================================
+
+package nrc_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Lanes      = 8;
+  localparam int unsigned AdcWidth   = 6;
+  localparam int unsigned IpWidth    = 12;   // S7.4 interpolated sample
+  localparam int unsigned EqWidth    = 7;    // S6.0 equalized sample
+  localparam int unsigned XdWidth    = 9;    // S7.2 DC-free sample
+  localparam int unsigned DcWidth    = 16;   // S5.10 DC estimate
+  localparam int unsigned VgaWidth   = 8;
+  localparam int unsigned StepWidth  = 24;   // UQ2.22
+  localparam int unsigned StepFrac   = 22;
+  localparam int unsigned PhaseBits  = 5;    // interpolator phase slots
+  localparam int unsigned PresetWidth = 16;  // UQ0.16 of a bit
+  localparam int unsigned Taps       = 10;
+  localparam int unsigned TapWidth   = 10;   // S3.6
+  localparam int unsigned CoefWidth  = 10;   // S1.8
+  localparam int unsigned TargetCoefWidth = 3;
+  localparam int unsigned UnitWidth  = 5;
+  localparam int unsigned IndexWidth = 32;   // bit index, wraps
+  localparam int unsigned SectorWidth = 20;
+  localparam int unsigned SyncWidth  = 32;
+  localparam int unsigned WinWidth   = 16;
+  localparam int unsigned Zones      = 16;
+  localparam int unsigned ZoneWidth  = 4;
+  localparam int unsigned CountWidth = 4;    // 0..8 lanes
+
+  localparam logic [StepWidth-1:0] StepMin = 24'h40_0000;  // 1.0 sample per bit
+  localparam logic [StepWidth-1:0] StepMax = 24'h90_0000;  // 2.25 samples per bit
+
+  // ---------------------------------------------------------------------------
+  // Samples and words
+  // ---------------------------------------------------------------------------
+  typedef logic signed [AdcWidth-1:0] adc_sample_t;
+  typedef logic signed [IpWidth-1:0] ip_sample_t;
+  typedef logic signed [EqWidth-1:0] eq_sample_t;
+  typedef logic signed [XdWidth-1:0] xd_sample_t;
+  typedef logic signed [TapWidth-1:0] tap_t;
+  typedef logic [CountWidth-1:0] lane_count_t;
+  typedef logic [IndexWidth-1:0] bit_index_t;
+
+  typedef struct packed {
+    logic read_gate;
+    logic servo_gate;
+  } sideband_t;
+
+  // captured ADC word, lane 0 earliest
+  typedef struct packed {
+    adc_sample_t [Lanes-1:0] sample;
+    sideband_t sb;
+  } adc_word_t;
+
+  // DC-free copy for servo and preamble correlator
+  typedef struct packed {
+    xd_sample_t [Lanes-1:0] sample;
+    sideband_t sb;
+  } xd_word_t;
+
+  // position of one bit inside the sample window of its word
+  typedef struct packed {
+    logic [2:0] index;               // sample index m, 0..7
+    logic [PhaseBits-1:0] phase;     // phase slot, 0..31
+  } lane_pos_t;
+
+  // NCO output for one word; lanes 0..count-1 are valid
+  typedef struct packed {
+    lane_pos_t [Lanes-1:0] pos;
+    lane_count_t count;
+    sideband_t sb;
+  } nco_word_t;
+
+  // prefix-lane word of interpolated samples
+  typedef struct packed {
+    ip_sample_t [Lanes-1:0] sample;
+    lane_count_t count;
+    sideband_t sb;
+  } ip_word_t;
+
+  // prefix-lane word of equalized samples
+  typedef struct packed {
+    eq_sample_t [Lanes-1:0] sample;
+    lane_count_t count;
+    sideband_t sb;
+  } eq_word_t;
+
+  // dense word of eight consecutive bits' samples
+  typedef struct packed {
+    eq_sample_t [Lanes-1:0] sample;
+  } dense_word_t;
+
+  // detector output, eight consecutive bits
+  typedef struct packed {
+    logic [Lanes-1:0] data;          // postcoded data bits, lane 0 earliest
+    eq_sample_t [Lanes-1:0] sample;
+  } det_word_t;
+
+  // ---------------------------------------------------------------------------
+  // Target and detector
+  // ---------------------------------------------------------------------------
+  typedef logic signed [TargetCoefWidth-1:0] target_coef_t;
+
+  typedef struct packed {
+    target_coef_t [3:0] coef;        // coef[0] = f0 multiplies the newest bit
+    logic [UnitWidth-1:0] unit;
+  } target_t;
+
+  typedef enum logic [1:0] {
+    PostNone = 2'd0,
+    PostD1   = 2'd1,
+    PostD2   = 2'd2,
+    PostRsvd = 2'd3
+  } postcoder_e;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer events and packets
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    CauseNone       = 3'd0,
+    CauseNoPreamble = 3'd1,
+    CauseSyncMiss   = 3'd2,
+    CauseReadEarly  = 3'd3,
+    CauseServoEarly = 3'd4,
+    CauseLossOfLock = 3'd5,
+    CauseOverflow   = 3'd6,
+    CauseRsvd       = 3'd7
+  } cause_e;
+
+  typedef enum logic [2:0] {
+    EvStart   = 3'd0,
+    EvEnd     = 3'd1,
+    EvSuspend = 3'd2,
+    EvResume  = 3'd3,
+    EvLock    = 3'd4
+  } event_kind_e;
+
+  typedef struct packed {
+    logic [SyncWidth-1:0] pattern;
+    logic [5:0] length;
+    logic [5:0] tolerance;
+    logic [WinWidth-1:0] win_lo;
+    logic [WinWidth-1:0] win_hi;
+  } sync_cfg_t;
+
+  // one entry of the in-order queue between acquisition and framer
+  typedef struct packed {
+    event_kind_e kind;
+    bit_index_t index;
+    cause_e cause;                   // end: READ_EARLY or SERVO_EARLY kind of end
+    logic [SectorWidth-1:0] sector_bits;
+    logic [SectorWidth-1:0] split_bits;
+    sync_cfg_t sync;
+  } seq_event_t;
+
+  // one data-stream beat
+  typedef struct packed {
+    logic [63:0] data;
+    logic [Lanes-1:0] keep;
+    logic last;
+    logic sop;
+    logic bad;
+    cause_e cause;
+  } beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register file
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    // control
+    logic [ZoneWidth-1:0] zone;
+    logic preset_mode;
+    logic preset_on_read;
+    logic dc_en;
+    logic agc_en;
+    logic adapt_en;
+    postcoder_e postcoder;
+    logic [PresetWidth-1:0] phase_preset;
+    logic [3:0] dc_shift;
+    // selected zone
+    logic [StepWidth-1:0] zone_step;
+    logic [VgaWidth-1:0] zone_vga;
+    // equalizer and target
+    tap_t [Taps-1:0] eq_tap;
+    target_t target;
+    // sync and sector
+    sync_cfg_t sync;
+    logic [SectorWidth-1:0] sector_bits;
+    logic [SectorWidth-1:0] split_bits;
+  } cfg_t;
+
+  // status back to the register file
+  typedef struct packed {
+    logic attempt;
+    logic packet;
+    logic hold;
+    logic [StepWidth-1:0] nco_step;
+    logic [VgaWidth-1:0] vga_code;
+    logic signed [DcWidth-1:0] dc;
+    logic packet_done;               // pulse: one packet handed to the skid buffer
+    logic packet_bad;                // pulse with packet_done
+  } status_t;
+
+endpackage
