@@ -163,8 +163,10 @@ asserted asynchronously and released through a two-flop synchronizer in its
 own domain, so the logic leaves reset on the second rising edge of its clock
 after the reset input rises.
 
-While ``rst_ni`` is asserted, and until its release has passed the
-synchronizer, the datapath, the register file and both output streams are in
+When ``rst_ni`` rises before edge *r* of ``clk_i``, the word-clock logic
+leaves reset after edge *r* + 1, and word 0 of the word and bit counts is the
+word captured at edge *r* + 2. While ``rst_ni`` is asserted, and until its
+release has passed the synchronizer, the datapath, the register file and both output streams are in
 reset. Both TVALID outputs are low, TREADY inputs are ignored,
 ``vga_code_o`` holds its reset value (128) and every register holds its reset
 value.
