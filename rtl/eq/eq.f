@@ -1,0 +1,1 @@
+rtl/eq/nrc_equalizer.sv
