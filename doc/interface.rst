@@ -412,8 +412,10 @@ The taps ``g_i`` are 10-bit signed (S3.6 with 32 as unit gain from ADC LSB
 to output LSB). ``z_j`` is the equalized sample of bit *j* and is the value
 delivered in bits 6:0 of the bit's byte.
 
-*Planned.* Sign-sign LMS adaptation of the taps. The taps then read back
-live.
+*Planned.* Sign-sign LMS adaptation of the taps, which then read back live.
+Adaptation holds two taps fixed, the programmed main tap and the tap after
+it, so that the equalizer keeps its gain and its delay and only the timing
+loop sets the sampling phase.
 
 Target
 ------
@@ -506,9 +508,25 @@ index of the first bit produced by that word. The start and end are passed
 to the framer through an in-order event queue that holds at least four
 events, and the framer judges both by bit index when those bits reach it.
 
+Acquisition rules
+-----------------
+
 *Planned.* The acquisition states Search, Load, Acquire and Track of the
 timing loop, frequency and phase load from the preamble, split sectors at
-``SPLIT_BITS`` and loss of lock.
+``SPLIT_BITS`` and loss of lock. The following rules are fixed already.
+
+* The correlation window length (16 or 32 samples) and the window count (2
+  to 6) are fields of each zone. The NCO load must take effect before
+  preamble bit 120 in every zone when the read gate rises at the start of
+  the preamble, and the edges from the last window to the load will be
+  stated here.
+* The resync preamble of a split sector must be at least 128 bits long, so
+  that its phase load lands before the second sync mark in every zone.
+* A frequency-valid flag is set when a packet completes without BAD and is
+  cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
+  start without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone
+  step, clears the frequency integrator and adds the measured slope. A start
+  with the flag keeps the held frequency and loads the phase only.
 
 Sync mark
 ---------

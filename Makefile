@@ -1,0 +1,84 @@
+# ==============================================================================
+# Makefile : Nuoro-RDC lint, test, elaboration and sign-off
+# ==============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+TOP_F      := rtl/nrc_top.f
+
+# ------------------------------------------------------------------------------
+# Simulation benches
+# ------------------------------------------------------------------------------
+BENCHES       := tb_top tb_det tb_interp tb_model
+tb_top_F      := dv/tb/tb.f
+tb_det_F      := dv/unit/det/tb.f
+tb_interp_F   := dv/unit/interp/tb.f
+tb_model_F    := dv/model/tb.f
+
+VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique \
+                 -Wno-fatal -Wno-lint -Wno-style -Irtl/common \
+                 -j $(JOBS) -CFLAGS -O1
+
+TEST_LIST     := dv/tests/tests.txt
+KNOWN_ISSUES  := dv/tests/known_issues.txt
+
+.PHONY: all ci lint test elab formal mutants mutants-draw synth pnr clean benches $(BENCHES)
+
+all: lint elab test
+
+ci: lint elab test formal mutants
+
+# ------------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# ------------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl/common --top-module nrc_top rtl/lint.vlt -f $(TOP_F)
+	$(SLANG) --top nrc_top -Irtl/common -f $(TOP_F) --error-limit 50 -Wextra -Werror
+	@echo "lint: clean"
+
+# ------------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# ------------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: clean"
+
+# ------------------------------------------------------------------------------
+# Tests
+# ------------------------------------------------------------------------------
+benches: $(BENCHES)
+
+$(BENCHES):
+	@mkdir -p $(BUILD)/sim/$@
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module $@ -f $($@_F) \
+	    -Mdir $(BUILD)/sim/$@ -o V$@ > $(BUILD)/sim/$@/build.log 2>&1 \
+	    || { tail -40 $(BUILD)/sim/$@/build.log; exit 1; }
+
+test: benches
+	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
+	    --build $(BUILD)/sim --jobs $(JOBS)
+
+# ------------------------------------------------------------------------------
+# Formal: compactor bit conservation at two lanes
+# ------------------------------------------------------------------------------
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/compactor dv/formal/compactor/compactor.sby
+
+# ------------------------------------------------------------------------------
+# Mutants: one-line faults from dv/mutants/mutants.tsv
+# ------------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) dv/scripts/mutants.py draw
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL faults
+# =============================================================================
+"""Draws mutant lines with shuf and runs each mutant against its test.
+
+draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
+      datapath lines, each with a fault from a fixed operator list.
+run   applies each enabled row to a copy of the tree, builds the row's bench
+      and runs its test. A failing test kills the mutant. A build error or a
+      wall-clock time-out is not a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+ENABLED = "dv/mutants/enabled.txt"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "test", "seed", "note"]
+
+# unit folder -> bench and test that should catch a fault there
+UNIT_TESTS = {
+    "frontend": ("tb_top", "preset_zones", "1"),
+    "timing": ("tb_top", "preset_zones", "1"),
+    "interp": ("tb_interp", "random_positions", "1"),
+    "eq": ("tb_top", "preset_zones", "1"),
+    "det": ("tb_det", "noisy_vs_model", "1"),
+    "seq": ("tb_top", "sync_window", "1"),
+    "regs": ("tb_top", "regs_basic", "1"),
+    "common": ("tb_top", "preset_zones", "1"),
+}
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<>=!])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![<>=!-])>(?![>=])", ">="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-:\[])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("ashift-to-lshift", r">>>", ">>"),
+    ("xor-to-or", r"(?<!\^)\^(?!\^)", "|"),
+    ("not-removed", r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|count|ptr|full|empty|busy|last|sop|start|end|load|armed|hold|req|ack)\w*",
+    re.IGNORECASE,
+)
+SKIP = re.compile(
+    r"^\s*(//|`|module|endmodule|input|output|logic|localparam|parameter|typedef|import|"
+    r"begin|end\b|end$|else\s*$|default|assign\s+\w+\s*=\s*\w+\s*;|\)|\(|generate|endgenerate|for\s*\(|genvar)"
+)
+
+
+def rtl_files():
+    files = []
+    for root, _, names in os.walk("rtl"):
+        for name in sorted(names):
+            path = os.path.join(root, name)
+            if not name.endswith(".sv") or name in ("nrc_pkg.sv",) or "coef_pkg" in name:
+                continue
+            files.append(path)
+    return sorted(files)
+
+
+def candidates():
+    control, data = [], []
+    for path in rtl_files():
+        unit = path.split(os.sep)[1] if path.count(os.sep) > 1 else "top"
+        if unit not in UNIT_TESTS:
+            continue
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                stripped = text.strip()
+                if not stripped or SKIP.match(stripped) or "NRC_" in stripped:
+                    continue
+                if not any(re.search(op[1], stripped) for op in OPERATORS):
+                    continue
+                entry = f"{path}\t{number}"
+                (control if CONTROL_WORDS.search(stripped) else data).append(entry)
+    return control, data
+
+
+def shuf(lines, count):
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [l for l in result.stdout.splitlines() if l]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def mutate(text, rng):
+    options = [op for op in OPERATORS if re.search(op[1], text)]
+    rng.shuffle(options)
+    for name, pattern, replacement in options:
+        matches = list(re.finditer(pattern, text))
+        match = matches[rng.randrange(len(matches))]
+        new = text[:match.start()] + replacement + text[match.end():]
+        if new != text:
+            return name, new
+    return None, None
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    control, data = candidates()
+    rng = random.Random()
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for kind, pool, count in (("control", control, args.count // 2),
+                              ("data", data, args.count - args.count // 2)):
+        for entry in shuf(pool, count * 3):
+            if count == 0:
+                break
+            path, number = entry.split("\t")
+            with open(path) as handle:
+                text = handle.readlines()[int(number) - 1].strip()
+            if (path, text) in taken:
+                continue
+            name, new = mutate(text, rng)
+            if new is None:
+                continue
+            unit = path.split(os.sep)[1]
+            bench, test, seed = UNIT_TESTS[unit]
+            rows.append(dict(id=str(next_id), unit=unit, kind=kind, file=path, line=number,
+                             old=text, new=new, bench=bench, test=test, seed=seed, note=name))
+            taken.add((path, text))
+            next_id += 1
+            count -= 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE}")
+
+
+def locate(path, row):
+    with open(path) as handle:
+        lines = handle.readlines()
+    hits = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    if not hits:
+        return lines, None
+    target = int(row["line"]) - 1
+    return lines, min(hits, key=lambda i: abs(i - target))
+
+
+def run_row(row, build, makefile_jobs):
+    work = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "sw", "Makefile"):
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
+        elif os.path.exists(item):
+            shutil.copy(item, os.path.join(work, item))
+    path = os.path.join(work, row["file"])
+    lines, index = locate(path, row)
+    if index is None:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", row["bench"]]
+    if subprocess.run(build_cmd, capture_output=True).returncode != 0:
+        return row, "no build"
+    binary = os.path.join(work, "build", "sim", row["bench"], "V" + row["bench"])
+    try:
+        result = subprocess.run([binary, f"+test={row['test']}", f"+seed={row['seed']}"],
+                                capture_output=True, text=True, timeout=900, cwd=work)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    passed = result.returncode == 0 and f"TEST PASSED {row['test']}" in result.stdout
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "survived" if passed else "killed"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutant table is empty")
+        return 1
+    enabled = set()
+    if os.path.exists(ENABLED):
+        with open(ENABLED) as handle:
+            enabled = {l.split("#")[0].strip() for l in handle if l.split("#")[0].strip()}
+    selected = [r for r in rows if r["unit"] in enabled]
+    skipped = len(rows) - len(selected)
+    os.makedirs(args.build, exist_ok=True)
+    killed = survived = errors = waived = 0
+    workers = max(1, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 2), selected):
+            tag = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
+            if outcome == "killed":
+                killed += 1
+                print(f"KILLED   {tag} by {row['test']}")
+            elif outcome == "survived" and row["note"].startswith("waived"):
+                waived += 1
+                print(f"WAIVED   {tag} ({row['note']})")
+            elif outcome == "survived":
+                survived += 1
+                print(f"SURVIVED {tag}: '{row['old']}' -> '{row['new']}'")
+            else:
+                errors += 1
+                print(f"ERROR    {tag}: {outcome}")
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, "
+          f"{errors} not run, {skipped} in units not yet enabled")
+    return 1 if (survived or errors or not selected) else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

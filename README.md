@@ -1,0 +1,75 @@
+# Nuoro-RDC
+
+Nuoro-RDC is the timing-recovery and detection engine of a hard-disk read
+channel, written in synthesizable SystemVerilog. It takes eight 6-bit ADC
+samples per 400 MHz word clock, interpolates the bit-rate samples of zones
+from 1.6 to 3.1 Gb/s, equalizes them to a programmable partial-response
+target and detects them with six sliding-block radix-4 Viterbi engines. A
+framer finds the sync mark and delivers each sector's bits with their
+equalized samples on AXI4-Stream. Software controls the block through APB4.
+
+## Block diagram
+
+```
+ adc_data_i ─► Front end ─┬─► Interpolator ─► Equalizer ─► Compactor ─► Detector ─► Framer ─► Skid ─► m_axis
+ vga_code_o ◄─ (DC, VGA)  │      ▲ (8 lanes,                           (6 Viterbi   (sync,    (8 beats)
+                          │      │  0..8 bits)                          engines)     packets)
+ read/servo gates ────────┴─► Acquisition ─► NCO          event queue ─────────────────▲
+                                   └──────────────────────────────────────────────────┘
+ apb ─► APB bridge (pclk) ═► register file (clk) ─► configuration of every unit, status back
+```
+
+## Features
+
+| Feature | State |
+|---|---|
+| Front end: capture, DC estimate loop, VGA code | Built |
+| NCO with per-word recurrence, 0 to 8 bits a word | Built, preset step and phase |
+| 32-phase 8-tap interpolator, generated coefficient table | Built |
+| 10-tap bit-rate equalizer | Built, fixed taps |
+| Compactor | Built |
+| Six radix-4 sliding-block Viterbi engines, postcoder | Built |
+| Framer: sync search with tolerance, packets, causes | Built |
+| 8-beat skid buffer with overflow and ordering rules | Built |
+| APB4 bridge and register file | Built, partial map |
+| Timing and gain loops, acquisition from the preamble | Not yet built |
+| Split sectors, loss of lock | Not yet built |
+| Equalizer adaptation (sign-sign LMS) | Not yet built |
+| Servo estimator and servo stream | Not yet built, `servo_tvalid_o` held low |
+| Interrupts | Not yet built, `irq_o` held low |
+
+## Use
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Python 3.11 with NumPy and GNU make.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make test` | Builds the benches and runs `dv/tests/tests.txt` |
+| `make formal` | SymbiYosys proof of bit conservation through the compactor |
+| `make mutants` | Runs the mutants of the enabled units |
+| `make ci` | All of the above; this is the test command that CI runs |
+
+## Measured results
+
+Measured results are listed with the make target that produced them.
+
+| Figure | Target | Measured | Target of make |
+|---|---|---|---|
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit, each with its `.f` list; `rtl/nrc_top.f` lists the whole design |
+| `dv/` | Reference model, testbenches, tests, formal harness, mutant table |
+| `doc/` | Interface specification, microarchitecture, design review |
+| `syn/` | Elaboration and synthesis scripts |
+| `sw/` | C register header |
