@@ -176,8 +176,10 @@ The APB side keeps a core-in-reset flag. The flag is captured by a flop that
 through a two-flop ``pclk_i`` synchronizer that ``rst_ni`` does not reset. The
 APB side acts only on the synchronized flag, so PREADY and PSLVERR change only
 on ``pclk_i`` edges. The synchronized flag is seen two to three ``pclk_i``
-edges after ``rst_ni`` falls and clears three to five ``pclk_i`` edges after
-the word-clock logic has left reset.
+edges after ``rst_ni`` falls and clears within six ``pclk_i`` edges after
+the word-clock logic has left reset. The flag stays set until the APB side
+has seen it, so a ``rst_ni`` pulse shorter than a ``pclk_i`` cycle still
+aborts a waiting access. ``pclk_i`` must not be faster than ``clk_i``.
 
 While the synchronized flag is set, every APB access completes in its access
 phase with PSLVERR high, PRDATA zero and no effect. An access that is waiting

@@ -1,0 +1,2 @@
+rtl/regs/nrc_apb_bridge.sv
+rtl/regs/nrc_regfile.sv

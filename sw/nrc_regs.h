@@ -1,0 +1,133 @@
+/* =============================================================================
+ * nrc_regs.h : Nuoro-RDC register offsets and fields
+ * ============================================================================= */
+
+#ifndef NRC_REGS_H
+#define NRC_REGS_H
+
+/* Masks are in register position, so a field reads as (reg & MASK) >> SHIFT. */
+
+/* =============================================================================
+ * Offsets
+ * ============================================================================= */
+#define NRC_ID                0x000u
+#define NRC_CTRL              0x004u
+#define NRC_PHASE_PRESET      0x008u
+#define NRC_DC_CTRL           0x00Cu
+#define NRC_TARGET            0x010u
+#define NRC_SYNC_PATTERN      0x014u
+#define NRC_SYNC_CTRL         0x018u
+#define NRC_SYNC_WIN          0x01Cu
+#define NRC_SECTOR_BITS       0x020u
+#define NRC_SPLIT_BITS        0x024u
+#define NRC_EQ_TAP(i)         (0x040u + 4u * (unsigned)(i))
+#define NRC_STATUS            0x080u
+#define NRC_NCO_STEP          0x084u
+#define NRC_VGA_DC            0x088u
+#define NRC_PACKETS           0x090u
+#define NRC_BAD_PACKETS       0x094u
+#define NRC_ZONE_STEP(z)      (0x100u + 16u * (unsigned)(z))
+#define NRC_ZONE_VGA(z)       (0x104u + 16u * (unsigned)(z))
+
+#define NRC_EQ_TAP_COUNT      10u
+#define NRC_ZONE_COUNT        16u
+
+#define NRC_ID_VALUE          0x4E524443u
+
+/* =============================================================================
+ * Fields
+ * ============================================================================= */
+
+/* CTRL */
+#define NRC_CTRL_ZONE_SHIFT                 0u
+#define NRC_CTRL_ZONE_MASK                  0x0000000Fu
+#define NRC_CTRL_PRESET_MODE_SHIFT          4u
+#define NRC_CTRL_PRESET_MODE_MASK           0x00000010u
+#define NRC_CTRL_PRESET_ON_READ_SHIFT       5u
+#define NRC_CTRL_PRESET_ON_READ_MASK        0x00000020u
+#define NRC_CTRL_DC_EN_SHIFT                6u
+#define NRC_CTRL_DC_EN_MASK                 0x00000040u
+#define NRC_CTRL_AGC_EN_SHIFT               7u
+#define NRC_CTRL_AGC_EN_MASK                0x00000080u
+#define NRC_CTRL_ADAPT_EN_SHIFT             8u
+#define NRC_CTRL_ADAPT_EN_MASK              0x00000100u
+#define NRC_CTRL_POSTCODER_SHIFT            9u
+#define NRC_CTRL_POSTCODER_MASK             0x00000600u
+
+/* PHASE_PRESET, UQ0.16 of a bit */
+#define NRC_PHASE_PRESET_VALUE_SHIFT        0u
+#define NRC_PHASE_PRESET_VALUE_MASK         0x0000FFFFu
+
+/* DC_CTRL */
+#define NRC_DC_CTRL_SHIFT_SHIFT             0u
+#define NRC_DC_CTRL_SHIFT_MASK              0x0000000Fu
+
+/* TARGET, coefficients S2.0 */
+#define NRC_TARGET_F0_SHIFT                 0u
+#define NRC_TARGET_F0_MASK                  0x00000007u
+#define NRC_TARGET_F1_SHIFT                 4u
+#define NRC_TARGET_F1_MASK                  0x00000070u
+#define NRC_TARGET_F2_SHIFT                 8u
+#define NRC_TARGET_F2_MASK                  0x00000700u
+#define NRC_TARGET_F3_SHIFT                 12u
+#define NRC_TARGET_F3_MASK                  0x00007000u
+#define NRC_TARGET_U_SHIFT                  16u
+#define NRC_TARGET_U_MASK                   0x001F0000u
+
+/* SYNC_PATTERN */
+#define NRC_SYNC_PATTERN_VALUE_SHIFT        0u
+#define NRC_SYNC_PATTERN_VALUE_MASK         0xFFFFFFFFu
+
+/* SYNC_CTRL */
+#define NRC_SYNC_CTRL_LENGTH_SHIFT          0u
+#define NRC_SYNC_CTRL_LENGTH_MASK           0x0000003Fu
+#define NRC_SYNC_CTRL_TOLERANCE_SHIFT       8u
+#define NRC_SYNC_CTRL_TOLERANCE_MASK        0x00003F00u
+
+/* SYNC_WIN */
+#define NRC_SYNC_WIN_LO_SHIFT               0u
+#define NRC_SYNC_WIN_LO_MASK                0x0000FFFFu
+#define NRC_SYNC_WIN_HI_SHIFT               16u
+#define NRC_SYNC_WIN_HI_MASK                0xFFFF0000u
+
+/* SECTOR_BITS and SPLIT_BITS */
+#define NRC_SECTOR_BITS_VALUE_SHIFT         0u
+#define NRC_SECTOR_BITS_VALUE_MASK          0x000FFFFFu
+#define NRC_SPLIT_BITS_VALUE_SHIFT          0u
+#define NRC_SPLIT_BITS_VALUE_MASK           0x000FFFFFu
+
+/* EQ_TAPi, S3.6 */
+#define NRC_EQ_TAP_VALUE_SHIFT              0u
+#define NRC_EQ_TAP_VALUE_MASK               0x000003FFu
+
+/* STATUS */
+#define NRC_STATUS_ATTEMPT_SHIFT            0u
+#define NRC_STATUS_ATTEMPT_MASK             0x00000001u
+#define NRC_STATUS_PACKET_SHIFT             1u
+#define NRC_STATUS_PACKET_MASK              0x00000002u
+#define NRC_STATUS_HOLD_SHIFT               2u
+#define NRC_STATUS_HOLD_MASK                0x00000004u
+
+/* NCO_STEP, UQ2.22 */
+#define NRC_NCO_STEP_VALUE_SHIFT            0u
+#define NRC_NCO_STEP_VALUE_MASK             0x00FFFFFFu
+
+/* VGA_DC, DC estimate S5.10 */
+#define NRC_VGA_DC_VGA_SHIFT                0u
+#define NRC_VGA_DC_VGA_MASK                 0x000000FFu
+#define NRC_VGA_DC_DC_SHIFT                 16u
+#define NRC_VGA_DC_DC_MASK                  0xFFFF0000u
+
+/* PACKETS and BAD_PACKETS */
+#define NRC_PACKETS_VALUE_SHIFT             0u
+#define NRC_PACKETS_VALUE_MASK              0xFFFFFFFFu
+#define NRC_BAD_PACKETS_VALUE_SHIFT         0u
+#define NRC_BAD_PACKETS_VALUE_MASK          0xFFFFFFFFu
+
+/* ZONE_STEPz, UQ2.22, and ZONE_VGAz */
+#define NRC_ZONE_STEP_VALUE_SHIFT           0u
+#define NRC_ZONE_STEP_VALUE_MASK            0x00FFFFFFu
+#define NRC_ZONE_VGA_VALUE_SHIFT            0u
+#define NRC_ZONE_VGA_VALUE_MASK             0x000000FFu
+
+#endif /* NRC_REGS_H */
