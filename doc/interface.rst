@@ -357,9 +357,11 @@ phase ``P/step`` stays in [0, 1). The NCO clamps ``step`` to [0x400000,
 0x900000].
 
 In preset mode (``CTRL.PRESET_MODE`` = 1) the NCO is loaded when an attempt
-starts (section `Attempts`_). For the start word *w* it uses ``P_w =
-PHASE_PRESET`` and ``step`` = the STEP field of the selected zone, and it
-keeps that step until the next load. After reset ``P_0`` is zero and
+starts (section `Attempts`_). For the start word *w* it takes ``step`` from
+the STEP field of the selected zone, clamped to the range above, and ``P_w =
+(PHASE_PRESET · step) >> 16`` with that clamped step, where PHASE_PRESET is
+the phase in UQ0.16 fractions of a bit. It keeps that step until the next
+load. After reset ``P_0`` is zero and
 ``step`` is the STEP field of zone 0. The NCO never stops: with the read gate
 low it flywheels at its held step.
 

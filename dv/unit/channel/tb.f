@@ -1,0 +1,2 @@
+dv/tb/nrc_channel_pkg.sv
+dv/unit/channel/tb_channel.sv

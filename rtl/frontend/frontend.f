@@ -1,0 +1,1 @@
+rtl/frontend/nrc_frontend.sv

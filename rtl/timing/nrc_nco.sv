@@ -1,0 +1,216 @@
+// =============================================================================
+// nrc_nco.sv : numerically controlled oscillator for bit positions
+// =============================================================================
+
+`include "nrc_assert.svh"
+
+module nrc_nco
+  import nrc_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // word in flight
+    input  sideband_t                  sb_i,
+    // preset load
+    input  logic                       load_i,
+    input  logic       [StepWidth-1:0] load_phase_i,
+    input  logic       [StepWidth-1:0] load_step_i,
+    // positions and status
+    output nco_word_t                  nco_o,
+    output bit_index_t                 bit_count_o,
+    output logic       [StepWidth-1:0] step_o
+);
+
+  localparam int unsigned PosWidth = StepWidth + 3;  // UQ5.22
+  localparam int unsigned LowCountWidth = 4;
+
+  localparam logic [StepWidth-1:0] StepReset = 24'h80_0000;
+
+  typedef logic [PosWidth-1:0] pos_t;
+  typedef pos_t [Lanes:1] multiples_t;
+
+  localparam pos_t WordSpan = pos_t'(Lanes) << StepFrac;
+
+  function automatic multiples_t step_multiples(logic [StepWidth-1:0] step);
+    for (int k = 1; k <= Lanes; k++) begin
+      step_multiples[k] = pos_t'(step) * pos_t'(k);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Start of the word stream
+  // ===========================================================================
+  // The NCO holds for the first cycle out of reset, because the capture
+  // register still carries its reset value then and bit 0 must come from
+  // word 0.
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Load step multiples
+  // ===========================================================================
+  logic       [StepWidth-1:0] load_step_clamped;
+  multiples_t                 load_multiples_q;
+
+  always_comb begin
+    load_step_clamped = load_step_i;
+    if (load_step_i < StepMin) begin
+      load_step_clamped = StepMin;
+    end else if (load_step_i > StepMax) begin
+      load_step_clamped = StepMax;
+    end
+  end
+
+  // The load step is stable the cycle before the load, so its multiples are
+  // formed a cycle early and kept out of the phase loop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_multiples_q <= step_multiples(StepReset);
+    end else begin
+      load_multiples_q <= step_multiples(load_step_clamped);
+    end
+  end
+
+  // ===========================================================================
+  // Candidate positions
+  // ===========================================================================
+  logic        [StepWidth-1:0] phase_q;
+  logic        [StepWidth-1:0] step_q;
+  multiples_t                  step_multiples_q;
+
+  logic                        load;
+  logic        [StepWidth-1:0] phase_used;
+  multiples_t                  multiples_used;
+  pos_t        [      Lanes:0] pos;
+  logic        [      Lanes:0] below;
+  lane_count_t                 count;
+
+  assign load           = running_q && load_i;
+  assign phase_used     = load ? load_phase_i : phase_q;
+  assign multiples_used = load ? load_multiples_q : step_multiples_q;
+
+  always_comb begin
+    pos[0] = pos_t'(phase_used);
+    for (int k = 1; k <= Lanes; k++) begin
+      pos[k] = pos_t'(phase_used) + multiples_used[k];
+    end
+
+    for (int k = 0; k <= Lanes; k++) begin
+      below[k] = pos[k] < WordSpan;
+    end
+  end
+
+  // bits in this word
+  always_comb begin
+    count = lane_count_t'(Lanes + 1);
+    for (int k = Lanes; k >= 0; k--) begin
+      if (!below[k]) begin
+        count = lane_count_t'(k);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Phase recurrence
+  // ===========================================================================
+  logic [StepWidth-1:0] phase_d;
+
+  // one-hot select of the first position at or past the word end
+  always_comb begin
+    phase_d = '0;
+    for (int k = 1; k <= Lanes; k++) begin
+      phase_d |= {StepWidth{below[k-1] && !below[k]}} & StepWidth'(pos[k] - WordSpan);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q          <= '0;
+      step_q           <= StepReset;
+      step_multiples_q <= step_multiples(StepReset);
+    end else if (running_q) begin
+      phase_q <= phase_d;
+      if (load) begin
+        step_q           <= StepWidth'(load_multiples_q[1]);
+        step_multiples_q <= load_multiples_q;
+      end
+    end
+  end
+
+  assign step_o = step_q;
+
+  // ===========================================================================
+  // Bit count
+  // ===========================================================================
+  // The count arrives late from the phase adders. Only the low nibble adds it,
+  // and its carry picks an upper part that was incremented in parallel.
+  bit_index_t                              bit_count_q;
+  logic       [           LowCountWidth:0] low_sum;
+  logic       [IndexWidth-1:LowCountWidth] high_next;
+  bit_index_t                              bit_count_d;
+
+  assign low_sum = {1'b0, bit_count_q[LowCountWidth-1:0]} + (LowCountWidth + 1)'(count);
+  assign high_next = low_sum[LowCountWidth] ? bit_count_q[IndexWidth-1:LowCountWidth] + 1'b1
+                                            : bit_count_q[IndexWidth-1:LowCountWidth];
+  assign bit_count_d = {high_next, low_sum[LowCountWidth-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_count_q <= '0;
+    end else if (running_q) begin
+      bit_count_q <= bit_count_d;
+    end
+  end
+
+  assign bit_count_o = bit_count_q;
+
+  // ===========================================================================
+  // Lane positions
+  // ===========================================================================
+  nco_word_t nco_d;
+  nco_word_t nco_q;
+
+  always_comb begin
+    nco_d = '0;
+    if (running_q) begin
+      for (int k = 0; k < Lanes; k++) begin
+        if (below[k]) begin
+          nco_d.pos[k].index = pos[k][StepFrac+:3];
+          nco_d.pos[k].phase = pos[k][StepFrac-1-:PhaseBits];
+        end
+      end
+      nco_d.count = count;
+      nco_d.sb    = sb_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nco_q <= '0;
+    end else begin
+      nco_q <= nco_d;
+    end
+  end
+
+  assign nco_o = nco_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `NRC_ASSERT(PhaseBelowStep_A, phase_q < step_q)
+  `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
+  `NRC_ASSERT(CountAtMostLanes_A, count <= lane_count_t'(Lanes))
+  `NRC_ASSERT(OutputCountAtMostLanes_A, nco_q.count <= lane_count_t'(Lanes))
+  `NRC_ASSUME(LoadStepSettled_M, load |-> load_step_i == $past(load_step_i))
+  `NRC_ASSUME(LoadPhaseBelowStep_M, load |-> load_phase_i < StepWidth'(load_multiples_q[1]))
+  `NRC_COVER(LoadTaken_C, load)
+  `NRC_COVER(FullWord_C, running_q && count == lane_count_t'(Lanes))
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/timing/nrc_nco.sv
