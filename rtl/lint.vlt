@@ -1,0 +1,29 @@
+// =============================================================================
+// lint.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// The reset synchronizers carry assertions that sample the reset they
+// synchronize, which Verilator counts as a synchronous use of that net.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/nrc_reset_sync.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/nrc_top.sv" -match "*preset_ni*"
+
+// The DC-free sample copy feeds the servo estimator and the preamble
+// correlator, which are not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*xd_word*"
+
+// The servo stream is held idle until the servo estimator is built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*servo_tready_i*"
+
+// The equalized word's sideband goes to the timing loop, which is not built
+// yet; the compactor takes samples and counts only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*eq_word*"
+
+// The interpolator takes each bit's sideband from the NCO word, so the
+// sideband that arrives with the sample word is not needed.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/interp/nrc_interp.sv" -match "*word_i*"
+
+// The occupancy assertion of a FIFO is constant when the depth fills the
+// counter range, as for the 8-beat skid buffer queue.
+lint_off -rule CMPCONST -file "*rtl/common/nrc_fifo.sv"
