@@ -37,9 +37,14 @@ ci: lint elab test formal mutants
 # ------------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
 # ------------------------------------------------------------------------------
+# slang waivers: useless-cast, because width casts are kept for parameter
+# values where the widths differ; case-redundant-default, because the default
+# arm of a unique case keeps an illegal state code out of the X domain.
+SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
+
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/common --top-module nrc_top rtl/lint.vlt -f $(TOP_F)
-	$(SLANG) --top nrc_top -Irtl/common -f $(TOP_F) --error-limit 50 -Wextra -Werror
+	$(SLANG) --top nrc_top -Irtl/common -f $(TOP_F) --error-limit 50 -Wextra $(SLANG_WAIVERS) -Werror
 	@echo "lint: clean"
 
 # ------------------------------------------------------------------------------

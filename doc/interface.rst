@@ -230,7 +230,7 @@ A beat has eight lanes of one byte. Lane *i* occupies ``tdata[8i+7:8i]``. Bit
 is in lane 0 of the packet's first beat, and bit *j* is in lane *j* mod 8 of
 beat *j* div 8. Every beat but the last has TKEEP = 0xFF. The last beat has
 TLAST high and TKEEP set for its live lanes, which form a prefix (0x00, 0x01,
-0x03, ... 0xFF).
+0x03, ... 0xFF). Lanes outside TKEEP carry zero.
 
 TUSER is defined in the following table.
 
@@ -505,9 +505,12 @@ previous attempt started (or since reset), and the event queue has room. Its
 start index ``B`` is the bit index of the first bit produced by word *w*.
 ``SECTOR_BITS``, ``SPLIT_BITS`` and the sync settings are latched at the
 start, so a register write during an attempt applies to the next attempt.
+The zone and PHASE_PRESET must be stable for two words before the read gate
+rises, because the start is held one word after a change to either.
 
 The attempt ends at its gate event, the first later word whose sideband has
-the read gate low or the servo gate high. Its end index ``F`` is the bit
+the read gate low or the servo gate high. When both happen on one word the
+end counts as a read-gate fall. Its end index ``F`` is the bit
 index of the first bit produced by that word. The start and end are passed
 to the framer through an in-order event queue that holds at least four
 events, and the framer judges both by bit index when those bits reach it.
@@ -535,7 +538,7 @@ timing loop, frequency and phase load from the preamble, split sectors at
 Sync mark
 ---------
 
-The sync mark is ``L = SYNC_CTRL.LENGTH`` bits long (8 to 32). Its first bit
+The sync mark is ``L = SYNC_CTRL.LENGTH`` bits long (8 to 32, and a larger value acts as 32). Its first bit
 is ``SYNC_PATTERN[L-1]`` and its last ``SYNC_PATTERN[0]``. A mark starts at
 index ``m`` when the Hamming distance between the pattern and data bits ``m``
 to ``m + L - 1`` is at most ``SYNC_CTRL.TOLERANCE``. The framer accepts the
@@ -572,8 +575,9 @@ front of the pipeline runs about 40 words ahead of the framer.
 Output buffer
 -------------
 
-An 8-beat skid buffer sits in front of the data stream. A beat that finds
-the buffer full is dropped and its packet becomes bad with cause OVERFLOW.
+An 8-beat skid buffer sits in front of the data stream. The eight places
+include the beat presented on the port. A beat that arrives while eight are
+held is dropped, even when one leaves in the same cycle, and its packet becomes bad with cause OVERFLOW.
 No further data beat of that packet is delivered. The packet is ended by one
 beat with TKEEP 0x00, TLAST, BAD and cause OVERFLOW, with SOP when no beat
 of the packet was delivered. That end beat waits in a holding register until

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/nrc_model_pkg.sv

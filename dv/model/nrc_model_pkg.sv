@@ -1,0 +1,92 @@
+// =============================================================================
+// nrc_model_pkg.sv : bit-exact transaction-level reference model
+// =============================================================================
+
+package nrc_model_pkg;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  // verilog_format: off
+  localparam int unsigned AddrId          = 'h000;
+  localparam int unsigned AddrCtrl        = 'h004;
+  localparam int unsigned AddrPhasePreset = 'h008;
+  localparam int unsigned AddrDcCtrl      = 'h00C;
+  localparam int unsigned AddrTarget      = 'h010;
+  localparam int unsigned AddrSyncPattern = 'h014;
+  localparam int unsigned AddrSyncCtrl    = 'h018;
+  localparam int unsigned AddrSyncWin     = 'h01C;
+  localparam int unsigned AddrSectorBits  = 'h020;
+  localparam int unsigned AddrSplitBits   = 'h024;
+  localparam int unsigned AddrEqTap       = 'h040;
+  localparam int unsigned AddrStatus      = 'h080;
+  localparam int unsigned AddrNcoStep     = 'h084;
+  localparam int unsigned AddrVgaDc       = 'h088;
+  localparam int unsigned AddrPackets     = 'h090;
+  localparam int unsigned AddrBadPackets  = 'h094;
+  localparam int unsigned AddrZoneStep    = 'h100;
+  localparam int unsigned AddrZoneVga     = 'h104;
+
+  localparam logic [31:0] IdValue = 32'h4E52_4443;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Formats and limits
+  // ===========================================================================
+  // verilog_format: off
+  localparam int Zones       = 16;
+  localparam int Taps        = 10;
+  localparam int Phases      = 32;
+  localparam int BlockBits   = 32;
+  localparam int WindowBits  = 48;
+  localparam int PadBits     = 16;
+  localparam int StepFrac    = 22;
+  localparam int StepMin     = 'h40_0000;
+  localparam int StepMax     = 'h90_0000;
+  localparam int WordSpan    = 8 << StepFrac;
+
+  localparam int CauseNone       = 0;
+  localparam int CauseSyncMiss   = 2;
+  localparam int CauseReadEarly  = 3;
+  localparam int CauseServoEarly = 4;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Expected beat
+  // ===========================================================================
+  typedef struct {
+    logic [63:0] data;
+    logic [7:0]  keep;
+    bit          last;
+    bit          sop;
+    bit          bad;
+    logic [2:0]  cause;
+    longint      word[8];
+  } nrc_exp_beat_t;
+
+  // ===========================================================================
+  // Arithmetic helpers
+  // ===========================================================================
+  function automatic longint nrc_sat(longint value, int bits);
+    longint high = (longint'(1) <<< (bits - 1)) - 1;
+    longint low = -(longint'(1) <<< (bits - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint nrc_round(longint value, int shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic int nrc_sext(longint unsigned value, int bits);
+    longint unsigned field = value & ((longint'(1) << bits) - 1);
+    if (field[bits-1]) return int'(longint'(field) - (longint'(1) << bits));
+    return int'(field);
+  endfunction
+
+  `include "nrc_ref_datapath.svh"
+  `include "nrc_ref_det.svh"
+  `include "nrc_model.svh"
+
+endpackage

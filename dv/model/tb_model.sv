@@ -1,0 +1,1155 @@
+// =============================================================================
+// tb_model.sv : self-test of the reference model
+// =============================================================================
+
+module tb_model;
+  import nrc_model_pkg::*;
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+  localparam int WatchdogWords = 200_000;
+  localparam int MaxBits = 262_144;
+  localparam int MaxReports = 100;
+
+  // ===========================================================================
+  // Result bookkeeping
+  // ===========================================================================
+  string test_name = "selftest";
+  int    seed = 1;
+  int    checks = 0;
+  int    errors = 0;
+  string first_error = "";
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (ok) return;
+    if (errors < MaxReports) $display("[tb_model] mismatch: %s", message);
+    if (errors == 0) first_error = message;
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Target arithmetic, NRZ before bit 0 is zero
+  // ===========================================================================
+  bit nrz[];
+
+  function automatic int level_a(longint j);
+    if (j < 0) return -1;
+    return nrz[j] ? 1 : -1;
+  endfunction
+
+  function automatic int q_of(longint j, int f[4]);
+    return f[0] * level_a(j) + f[1] * level_a(j - 1) + f[2] * level_a(j - 2) +
+        f[3] * level_a(j - 3);
+  endfunction
+
+  function automatic bit nrz_at(longint j);
+    return (j < 0) ? 1'b0 : nrz[j];
+  endfunction
+
+  function automatic bit postcode(longint j, int mode);
+    case (mode)
+      1: return nrz_at(j) ^ nrz_at(j - 1);
+      2: return nrz_at(j) ^ nrz_at(j - 2);
+      default: return nrz_at(j);
+    endcase
+  endfunction
+
+  // writes data through the precoder from bit j on, state from the NRZ before
+  function automatic void precode(longint j, bit data, int mode);
+    case (mode)
+      1: nrz[j] = data ^ nrz_at(j - 1);
+      2: nrz[j] = data ^ nrz_at(j - 2);
+      default: nrz[j] = data;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Coefficient table
+  // ===========================================================================
+  task automatic check_coefficients();
+    for (int phi = 0; phi < 32; phi++) begin
+      int sum = 0;
+      int nearest = (phi < 16) ? 0 : 1;
+      for (int t = -3; t <= 4; t++) begin
+        int c = nrc_ref_coef::c(phi, t);
+        sum += c;
+        check(c >= -512 && c <= 511, $sformatf("coefficient %0d,%0d out of range", phi, t));
+        if (phi == 0) begin
+          check(c == ((t == 0) ? 256 : 0), $sformatf("phase 0 tap %0d is %0d", t, c));
+        end
+        if (phi > 0 && phi < 16) begin
+          check(c == nrc_ref_coef::c(32 - phi, 1 - t), $sformatf(
+                "phase %0d tap %0d not mirrored", phi, t));
+        end
+        if (phi != 16 && t != nearest) begin
+          check(c < nrc_ref_coef::c(phi, nearest), $sformatf(
+                "phase %0d tap %0d exceeds the nearest tap", phi, t));
+        end
+      end
+      check(sum == 256, $sformatf("phase %0d sums to %0d", phi, sum));
+    end
+  endtask
+
+  // ===========================================================================
+  // Interpolator
+  // ===========================================================================
+  task automatic check_interpolator();
+    int window[24];
+
+    // constant input passes unchanged at every position
+    for (int value = -32; value < 32; value += 9) begin
+      foreach (window[i]) window[i] = value;
+      for (int m = 0; m < 8; m++) begin
+        for (int phi = 0; phi < 32; phi++) begin
+          check(nrc_ref_interp::y(window, m, phi, 0) == 16 * value, $sformatf(
+                "constant %0d at %0d/%0d", value, m, phi));
+          check(nrc_ref_interp::y(window, m, phi, value * 1024) == 0, $sformatf(
+                "DC-free constant %0d at %0d/%0d", value, m, phi));
+        end
+      end
+    end
+
+    // ramp lands on the bit position within one output LSB
+    foreach (window[i]) window[i] = i - 12;
+    for (int m = 0; m < 8; m++) begin
+      for (int phi = 0; phi < 32; phi++) begin
+        int y = nrc_ref_interp::y(window, m, phi, 0);
+        int ideal = 16 * (m - 4) + phi / 2;
+        check(y - ideal <= 1 && ideal - y <= 1, $sformatf(
+              "ramp at %0d/%0d gives %0d, ideal %0d", m, phi, y, ideal));
+      end
+    end
+
+    // DC term rounding, acc = -(dc >>> 2) with zero input
+    foreach (window[i]) window[i] = 0;
+    check(nrc_ref_interp::y(window, 3, 5, -24) == 0, "round of 6/16");
+    check(nrc_ref_interp::y(window, 3, 5, -32) == 1, "round of 8/16");
+    check(nrc_ref_interp::y(window, 3, 5, -40) == 1, "round of 10/16");
+    check(nrc_ref_interp::y(window, 3, 5, 32) == 0, "round of -8/16");
+    check(nrc_ref_interp::y(window, 3, 5, 36) == -1, "round of -9/16");
+    check(nrc_ref_interp::y(window, 3, 5, 35) == 0, "round of -8/16 from dc 35");
+    check(nrc_ref_interp::y(window, 3, 5, -31) == 1, "floor shift of dc -31");
+    check(nrc_ref_interp::y(window, 3, 5, -32768) == 512, "largest DC term");
+
+    // largest output, past 11 bits, needs no saturation at 12
+    begin
+      longint acc = 32768 / 4;
+      int     expected;
+      for (int t = -3; t <= 4; t++) begin
+        window[11+t] = (nrc_ref_coef::c(16, t) >= 0) ? 31 : -32;
+        acc += nrc_ref_coef::c(16, t) * window[11+t];
+      end
+      expected = int'((acc + 8) >>> 4);
+      check(expected > 1023 && nrc_ref_interp::y(window, 3, 16, -32768) == expected, $sformatf(
+            "largest output %0d", expected));
+    end
+
+    // phase 0 picks one sample
+    foreach (window[i]) window[i] = ((i * 7) % 64) - 32;
+    for (int m = 0; m < 8; m++) begin
+      check(nrc_ref_interp::y(window, m, 0, 0) == 16 * window[8+m], $sformatf(
+            "phase 0 at index %0d", m));
+    end
+  endtask
+
+  // ===========================================================================
+  // Equalizer
+  // ===========================================================================
+  task automatic check_equalizer();
+    nrc_ref_eq eq = new();
+    int        g          [10];
+    int        z;
+
+    // reset taps delay by three bits at unit gain
+    for (int j = 0; j < 20; j++) begin
+      z = eq.push(16 * (j - 10));
+      check(z == ((j < 3) ? 0 : j - 13), $sformatf("reset taps, bit %0d gives %0d", j, z));
+    end
+
+    // rounding at half an LSB
+    g  = '{16, 15, -16, -17, 0, 0, 0, 0, 0, 0};
+    eq = new();
+    eq.set_taps(g);
+    check(eq.push(16) == 1, "16 x 16 rounds up");
+    check(eq.push(0) == 0, "15 x 16 rounds down");
+    check(eq.push(0) == 0, "-16 x 16 rounds up to zero");
+    check(eq.push(0) == -1, "-17 x 16 rounds down");
+
+    // saturation both ways
+    g  = '{511, 511, 0, 0, 0, 0, 0, 0, 0, 0};
+    eq = new();
+    eq.set_taps(g);
+    check(eq.push(2047) == 63, "positive saturation");
+    check(eq.push(-2048) == -1, "nearly cancelling taps");
+    check(eq.push(-2048) == -64, "negative saturation");
+  endtask
+
+  // ===========================================================================
+  // Detector on noiseless streams
+  // ===========================================================================
+  task automatic run_detector(string label, int f[4], int unit, int mode, bit data[$]);
+    nrc_ref_det det = new();
+    int         count = data.size();
+    int         total = count + 96;
+    int         bad = 0;
+    int         got = 0;
+    int         state_errors = 0;
+
+    det.set_target(f, unit);
+    det.set_postcoder(mode);
+    nrz = new[total];
+    for (int j = 0; j < total; j++) begin
+      precode(j, (j < count) ? data[j] : 1'($urandom_range(1)), mode);
+    end
+    for (int j = 0; j < total; j++) det.push(unit * q_of(j, f));
+
+    forever begin
+      bit d;
+      int z;
+      if (!det.pop(d, z)) break;
+      if (got < count) begin
+        if (d != data[got] || z != unit * q_of(got, f)) bad++;
+      end
+      got++;
+    end
+    check(got >= count, $sformatf("%s: %0d of %0d bits decided", label, got, count));
+    check(bad == 0, $sformatf("%s: %0d wrong bits", label, bad));
+
+    for (int k = 0; 32 * k + 31 < got; k++) begin
+      int unsigned expected = {nrz[32*k+29], nrz[32*k+30], nrz[32*k+31]};
+      if (det.decided_end_state(k) != expected) state_errors++;
+    end
+    check(state_errors == 0, $sformatf("%s: %0d wrong end states", label, state_errors));
+  endtask
+
+  task automatic check_detector();
+    int pr4 [4] = '{1, 0, -1, 0};
+    int epr4[4] = '{1, 1, -1, -1};
+    bit data[$];
+
+    // random data, every postcoder mode
+    for (int mode = 0; mode < 4; mode++) begin
+      data.delete();
+      repeat (2000) data.push_back(1'($urandom_range(1)));
+      run_detector($sformatf("PR4 mode %0d", mode), pr4, 15, mode, data);
+      run_detector($sformatf("EPR4 mode %0d", mode), epr4, 7, mode, data);
+    end
+
+    // 300 zero data bits after 1+D^2, with each interleave state before the run
+    for (int state = 0; state < 4; state++) begin
+      data.delete();
+      repeat (198) data.push_back(1'($urandom_range(1)));
+      nrz = new[200];
+      for (int j = 0; j < 198; j++) precode(j, data[j], 2);
+      data.push_back(state[1] ^ nrz[196]);
+      data.push_back(state[0] ^ nrz[197]);
+      repeat (300) data.push_back(1'b0);
+      repeat (200) data.push_back(1'($urandom_range(1)));
+      run_detector($sformatf("PR4 zero run state %0d", state), pr4, 15, 2, data);
+    end
+
+    // the same run placed at bit 0 and across several block phases
+    for (int lead = 0; lead < 64; lead += 13) begin
+      data.delete();
+      repeat (lead) data.push_back(1'($urandom_range(1)));
+      repeat (300) data.push_back(1'b0);
+      repeat (100) data.push_back(1'($urandom_range(1)));
+      run_detector($sformatf("PR4 zero run after %0d bits", lead), pr4, 15, 2, data);
+    end
+
+    // EPR4 runs of constant and alternating NRZ
+    data.delete();
+    repeat (150) data.push_back(1'($urandom_range(1)));
+    repeat (300) data.push_back(1'b0);
+    repeat (150) data.push_back(1'($urandom_range(1)));
+    run_detector("EPR4 constant run", epr4, 7, 1, data);
+    data.delete();
+    repeat (150) data.push_back(1'($urandom_range(1)));
+    for (int j = 0; j < 300; j++) data.push_back(j[0]);
+    repeat (150) data.push_back(1'($urandom_range(1)));
+    run_detector("EPR4 alternating run", epr4, 7, 0, data);
+  endtask
+
+  // ===========================================================================
+  // Detector against a traceback implementation on noisy streams
+  // ===========================================================================
+  function automatic longint cost(int z, int history, int f[4], int unit);
+    int q = 0;
+    for (int i = 0; i < 4; i++) q += history[i] ? f[i] : -f[i];
+    return longint'(unit * q * q) - 2 * longint'(z) * q;
+  endfunction
+
+  // one window, decisions stored per step and traced back from every state
+  function automatic void traceback_engine(
+      int z[48], int f[4], int unit, output longint final_metric[8], output bit survivor[8][48]);
+    longint metric[ 8];
+    longint next  [ 8];
+    bit     valid [ 8];
+    int     from  [24] [8];
+
+    foreach (metric[s]) metric[s] = 0;
+    for (int n = 0; n < 24; n++) begin
+      foreach (valid[t]) valid[t] = 0;
+      for (int s = 0; s < 8; s++) begin
+        for (int pair = 0; pair < 4; pair++) begin
+          int t = ((s & 1) << 2) | pair;
+          longint first_cost = cost(z[2*n], ((s << 1) | (pair >> 1)) & 15, f, unit);
+          longint second_cost = cost(z[2*n+1], ((s << 2) | pair) & 15, f, unit);
+          longint m = metric[s] + first_cost + second_cost;
+          if (!valid[t] || m < next[t]) begin
+            valid[t] = 1;
+            next[t] = m;
+            from[n][t] = s;
+          end
+        end
+      end
+      metric = next;
+    end
+
+    final_metric = metric;
+    for (int t = 0; t < 8; t++) begin
+      int state = t;
+      for (int n = 23; n >= 0; n--) begin
+        survivor[t][2*n] = state[1];
+        survivor[t][2*n+1] = state[0];
+        state = from[n][state];
+      end
+    end
+  endfunction
+
+  task automatic compare_noisy(string label, int f[4], int unit, int mode, int spread, int blocks,
+                               int quiet_from = 0, int quiet_to = 0);
+    nrc_ref_det det = new();
+    int         z                [];
+    longint     metric           [8 ];
+    longint     previous_metric  [8 ];
+    bit         survivor         [8 ] [48];
+    bit         previous_survivor[8 ] [48];
+    int         end_state = 0;
+    bit         decided          [$ ];
+    int         wrong = 0;
+    int         wrong_states = 0;
+    int         got = 0;
+
+    z   = new[32 * blocks];
+    nrz = new[32 * blocks];
+    foreach (z[j]) begin
+      int value;
+      nrz[j] = 1'($urandom_range(1));
+      value  = unit * q_of(j, f) + $urandom_range(2 * spread) - spread;
+      z[j]   = (value > 63) ? 63 : (value < -64) ? -64 : value;
+      if (j >= quiet_from && j < quiet_to) z[j] = 0;
+    end
+    det.set_target(f, unit);
+    det.set_postcoder(mode);
+    foreach (z[j]) det.push(z[j]);
+
+    for (int k = 0; k < blocks; k++) begin
+      int window[48];
+      for (int i = 0; i < 48; i++) begin
+        int j = 32 * k - 16 + i;
+        window[i] = (j < 0) ? 0 : z[j];
+      end
+      traceback_engine(window, f, unit, metric, survivor);
+
+      if (k > 0) begin
+        longint minimum = metric[0];
+        longint lowest = 0;
+        bit     named               [8];
+        bit     found = 0;
+        int     chosen = -1;
+        foreach (metric[s]) if (metric[s] < minimum) minimum = metric[s];
+        foreach (named[e]) named[e] = 0;
+        foreach (metric[s]) begin
+          if (metric[s] == minimum) named[{survivor[s][13], survivor[s][14], survivor[s][15]}] = 1;
+        end
+        foreach (named[e]) begin
+          if (named[e] && (!found || previous_metric[e] < lowest)) begin
+            found  = 1;
+            lowest = previous_metric[e];
+          end
+        end
+        for (int e = 0; e < 8 && chosen < 0; e++) begin
+          if (named[e] && previous_metric[e] == lowest
+              && {previous_survivor[e][13], previous_survivor[e][14], previous_survivor[e][15]}
+                 == end_state)
+            chosen = e;
+        end
+        for (int e = 0; e < 8 && chosen < 0; e++) begin
+          if (named[e] && previous_metric[e] == lowest) chosen = e;
+        end
+        if (det.decided_end_state(k - 1) != chosen) wrong_states++;
+        end_state = chosen;
+        for (int i = 16; i < 48; i++) decided.push_back(previous_survivor[chosen][i]);
+      end
+      previous_metric   = metric;
+      previous_survivor = survivor;
+    end
+
+    forever begin
+      bit d;
+      int sample;
+      bit expected;
+      if (!det.pop(d, sample)) break;
+      case (mode)
+        1: expected = decided[got] ^ ((got < 1) ? 1'b0 : decided[got-1]);
+        2: expected = decided[got] ^ ((got < 2) ? 1'b0 : decided[got-2]);
+        default: expected = decided[got];
+      endcase
+      if (d != expected || sample != z[got]) wrong++;
+      got++;
+    end
+    check(got == decided.size(), $sformatf("%s: %0d bits, expected %0d", label, got, decided.size()
+          ));
+    check(wrong == 0, $sformatf("%s: %0d bits differ", label, wrong));
+    check(wrong_states == 0, $sformatf("%s: %0d end states differ", label, wrong_states));
+  endtask
+
+  task automatic check_detector_noisy();
+    int pr4[4] = '{1, 0, -1, 0};
+    int epr4[4] = '{1, 1, -1, -1};
+    int odd[4] = '{2, 1, -3, 0};
+    int duobinary[4] = '{1, 1, 0, 0};
+    int spreads[4] = '{3, 8, 15, 30};
+
+    for (int i = 0; i < 4; i++) begin
+      compare_noisy($sformatf("PR4 noise %0d", spreads[i]), pr4, 15, i % 3, spreads[i], 60);
+      compare_noisy($sformatf("EPR4 noise %0d", spreads[i]), epr4, 7, i % 3, spreads[i], 60);
+      compare_noisy($sformatf("odd target noise %0d", spreads[i]), odd, 5, 2, spreads[i], 60);
+    end
+
+    // zero samples that no path of state 0 fits, so the lowest end state decides
+    compare_noisy("duobinary quiet start", duobinary, 15, 0, 3, 20, 0, 150);
+    compare_noisy("duobinary quiet middle", duobinary, 15, 1, 3, 20, 200, 400);
+    compare_noisy("odd target quiet start", odd, 5, 2, 3, 20, 0, 150);
+
+    // samples on the decision midpoints tie often
+    for (int unit = 1; unit <= 4; unit++) begin
+      compare_noisy($sformatf("PR4 U %0d small samples", unit), pr4, unit, 2, 1, 60);
+      compare_noisy($sformatf("EPR4 U %0d small samples", unit), epr4, unit, 1, 1, 60);
+    end
+  endtask
+
+  // ===========================================================================
+  // NCO
+  // ===========================================================================
+  task automatic check_nco();
+    nrc_model    model = new();
+    int          counts        [3] = '{6, 5, 5};
+    int unsigned phases        [3] = '{'h40_0000, 'h20_0000, 'h00_0000};
+    int          index         [6] = '{0, 1, 3, 4, 6, 7};
+    int          phase         [6] = '{0, 16, 0, 16, 0, 16};
+    longint      previous;
+
+    // from reset: 2.0 samples per bit at phase zero
+    check(model.nco_step() == 'h80_0000, "reset step");
+    model.step('0, 0, 0);
+    check(model.bit_count() == 4 && model.nco_phase() == 0, "first word at reset step");
+
+    // 1.5 samples per bit cycles 6, 5, 5
+    model.reg_write('h004, 32'h0000_0412);
+    model.reg_write('h120, 32'h0060_0000);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h60_0000, "loaded step");
+    check(model.last_count == 6, "count of the load word");
+    foreach (index[k]) begin
+      check(model.last_index[k] == index[k] && model.last_phase[k] == phase[k], $sformatf(
+            "position %0d of the load word", k));
+    end
+    check(model.nco_phase() == phases[0], "phase after the load word");
+    for (int w = 1; w < 30; w++) begin
+      previous = model.bit_count();
+      model.step('0, 1, 0);
+      check(model.bit_count() - previous == counts[w%3], $sformatf("count of word %0d", w));
+      check(model.nco_phase() == phases[w%3], $sformatf("phase after word %0d", w));
+    end
+
+    // preset phase, a quarter bit is 0.375 samples
+    model.step('0, 0, 0);
+    model.reg_write('h008, 32'h0000_4000);
+    model.step('0, 1, 0);
+    check(model.last_count == 6 && model.last_index[0] == 0 && model.last_phase[0] == 12,
+          "quarter-bit preset position");
+    check(model.nco_phase() == 'h58_0000, "phase after quarter-bit preset");
+
+    // clamps, preset scaled by the clamped step
+    model.step('0, 0, 0);
+    model.reg_write('h120, 32'h0010_0000);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h40_0000, "lower clamp");
+    check(model.reg_read('h084) == 32'h0040_0000, "NCO_STEP after lower clamp");
+    model.step('0, 0, 0);
+    model.reg_write('h120, 32'h00FF_FFFF);
+    model.reg_write('h008, 32'h0000_8000);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h90_0000, "upper clamp");
+    check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
+
+    // no load without preset mode, and none while the servo gate is high
+    model.step('0, 0, 0);
+    model.reg_write('h004, 32'h0000_0402);
+    model.reg_write('h120, 32'h0040_0000);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h90_0000, "load without preset mode");
+    model.reg_write('h004, 32'h0000_0412);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h90_0000, "load without a low read gate");
+    model.step('0, 0, 0);
+    model.step('0, 1, 1);
+    check(model.nco_step() == 'h90_0000, "load with servo gate high");
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h40_0000, "load once the servo gate falls");
+  endtask
+
+  // ===========================================================================
+  // DC estimate and the word whose estimate each bit uses
+  // ===========================================================================
+  task automatic check_dc();
+    nrc_model        model = new();
+    int              dc = 0;
+    int              dc_of_word    [ $];
+    logic     [47:0] adc;
+    bit              read_gate     [12] = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1, 1};
+    bit              servo_gate    [12] = '{0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0};
+    int              value         [12] = '{0, 8, 8, -20, 31, 31, -32, 5, 5, 7, -1, -1};
+
+    model.trace_enable = 1;
+    model.reg_write('h004, 32'h0000_0440);
+    model.reg_write('h00C, 3);
+    for (int w = 0; w < 12; w++) begin
+      int sum = 8 * value[w];
+      if (w == 7) model.reg_write('h00C, 0);
+      if (w == 10) model.reg_write('h004, 32'h0000_0400);
+      if (read_gate[w] && !servo_gate[w] && (w < 10)) begin
+        dc = dc + (((sum * 128) - dc) >>> ((w < 7) ? 3 : 0));
+      end
+      dc_of_word.push_back(dc);
+      foreach (adc[k]) adc[k] = 1'b0;
+      for (int k = 0; k < 8; k++) adc[6*k+:6] = 6'(value[w]);
+      model.step(adc, read_gate[w], servo_gate[w]);
+      check(model.dc_estimate() == dc, $sformatf(
+            "DC after word %0d: %0d, expected %0d", w, model.dc_estimate(), dc));
+      check(model.reg_read('h088) == {16'(dc), 16'd128}, $sformatf("VGA_DC after word %0d", w));
+    end
+
+    // bits sit on even samples at phase 0, so y is the sample less the DC term
+    check(model.trace_y.size() == 44, $sformatf("%0d traced bits", model.trace_y.size()));
+    foreach (model.trace_y[j]) begin
+      int w = j / 4;
+      int expected = ((256 * value[w] - (dc_of_word[w] >>> 2)) + 8) >>> 4;
+      check(model.trace_y[j] == expected && model.trace_word[j] == w, $sformatf(
+            "y of bit %0d is %0d, expected %0d", j, model.trace_y[j], expected));
+      check(model.trace_z[j] == ((j < 3) ? 0 : ((32 * model.trace_y[j-3] + 256) >>> 9)), $sformatf(
+            "z of bit %0d", j));
+    end
+  endtask
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  task automatic check_registers();
+    nrc_model    model = new();
+    int unsigned addr[$];
+    logic [31:0] reset[$];
+    logic [31:0] mask[$];
+
+    addr  = '{'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024};
+    reset = '{32'h400, 0, 8, 32'h0010_0701, 0, 16, 32'h0100_0060, 32768, 0};
+    mask  = '{32'h7FF, 32'hFFFF, 32'hF, 32'h001F_7777, '1, 32'h3F3F, '1, 32'hF_FFFF, 32'hF_FFFF};
+    for (int i = 0; i < 10; i++) begin
+      addr.push_back('h040 + 4 * i);
+      reset.push_back((i == 3) ? 32 : 0);
+      mask.push_back(32'h3FF);
+    end
+    for (int z = 0; z < 16; z++) begin
+      addr.push_back('h100 + 16 * z);
+      reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
+      mask.push_back(32'hFF_FFFF);
+      addr.push_back('h104 + 16 * z);
+      reset.push_back(128);
+      mask.push_back(32'hFF);
+    end
+
+    check(model.reg_read('h000) == 32'h4E52_4443, "ID");
+    foreach (addr[i]) begin
+      check(model.reg_read(addr[i]) == reset[i], $sformatf("reset of 0x%03h", addr[i]));
+    end
+    foreach (addr[i]) model.reg_write(addr[i] + (i % 4), '1);
+    foreach (addr[i]) begin
+      check(model.reg_read(addr[i]) == mask[i], $sformatf("mask of 0x%03h", addr[i]));
+    end
+
+    model.reg_write('h000, 0);
+    check(model.reg_read('h000) == 32'h4E52_4443, "ID after write");
+    foreach (addr[i]) model.reg_write(addr[i], 32'h5A5A_5A5A);
+    foreach (addr[i]) begin
+      check(model.reg_read(addr[i]) == (32'h5A5A_5A5A & mask[i]), $sformatf(
+            "pattern in 0x%03h", addr[i]));
+    end
+    for (int unsigned a = 0; a < 'h1000; a += 4) begin
+      bit mapped = a == 0 || a inside {['h080 : 'h088], ['h090 : 'h094]};
+      foreach (addr[i]) mapped |= addr[i] == a;
+      if (!mapped) begin
+        model.reg_write(a, '1);
+        check(model.reg_read(a) == 0, $sformatf("unmapped 0x%03h", a));
+      end
+    end
+    check(model.reg_read('h080) == 0 && model.reg_read('h090) == 0, "idle status");
+  endtask
+
+  // ===========================================================================
+  // Whole-chain scenarios built from target-shaped ADC samples
+  // ===========================================================================
+  typedef struct {
+    int          gap_words;
+    int          servo_lead;
+    int          preamble_offset;
+    bit          with_mark;
+    int          mark_errors;
+    bit          zero_data;
+    int          zero_run;
+    int          read_bits;
+    int          servo_bit;
+    int          intent;
+    bit          intent_bad;
+    int          write_addr;
+    logic [31:0] write_data;
+  } plan_t;
+
+  typedef struct {
+    longint      start;
+    longint      stop;
+    bit          servo_end;
+    longint      sector_bits;
+    logic [31:0] pattern;
+    int          length;
+    int          tolerance;
+    longint      win_lo;
+    longint      win_hi;
+    longint      data_at;
+    int          plan;
+  } record_t;
+
+  nrc_model             model;
+  plan_t                plans        [ $];
+  record_t              records      [ $];
+  bit                   written      [];
+  longint               word_of      [];
+  nrc_exp_beat_t        expected     [ $];
+
+  // scenario settings
+  int                   adc_target   [ 4];
+  int                   det_target   [ 4];
+  int                   unit;
+  int                   mode;
+  int                   delay;
+  int                   offset;
+  int                   load_spacing;
+  int                   load_lane;
+  logic          [31:0] pattern;
+  int                   length;
+  int                   tolerance;
+  longint               win_lo;
+  longint               win_hi;
+  longint               sector_bits;
+  bit                   preset_mode;
+
+  // testbench view of the NCO and gates
+  int                   spacing;
+  int                   lane_next;
+  longint               bits;
+  bit                   armed;
+  bit                   open;
+  longint               words;
+
+  task automatic start_scenario();
+    model = new();
+    plans.delete();
+    records.delete();
+    expected.delete();
+    nrz = new[MaxBits];
+    written = new[MaxBits];
+    word_of = new[MaxBits];
+    foreach (nrz[j]) nrz[j] = 0;
+    spacing = 2;
+    lane_next = 0;
+    bits = 0;
+    armed = 0;
+    open = 0;
+    words = 0;
+    pattern = 0;
+    length = 16;
+    tolerance = 0;
+    win_lo = 96;
+    win_hi = 256;
+    sector_bits = 32768;
+  endtask
+
+  function automatic void write_reg(int unsigned addr, logic [31:0] data);
+    model.reg_write(addr, data);
+    case (addr)
+      'h014:   pattern = data;
+      'h018: begin
+        length = data[5:0];
+        tolerance = data[13:8];
+      end
+      'h01C: begin
+        win_lo = data[15:0];
+        win_hi = data[31:16];
+      end
+      'h020:   sector_bits = data[19:0];
+      default: ;
+    endcase
+  endfunction
+
+  // sector written from the start bit of the attempt
+  function automatic void write_sector(int plan_index, longint start);
+    plan_t  plan = plans[plan_index];
+    longint j = start + plan.preamble_offset;
+    bit     flips                            [$];
+
+    for (int i = 0; i < 128; i++) nrz[j+i] = (i % 4) < 2;
+    j += 128;
+
+    if (plan.with_mark) begin
+      for (int i = 0; i < length; i++) flips.push_back(0);
+      for (int e = 0; e < plan.mark_errors; e++) begin
+        int flip = $urandom_range(length - 1);
+        while (flips[flip]) flip = (flip + 1) % length;
+        flips[flip] = 1;
+      end
+      for (int i = 0; i < length; i++) precode(j + i, pattern[length-1-i] ^ flips[i], mode);
+      j += length;
+    end
+    records[$].data_at = j;
+
+    for (int i = 0; i < plan.read_bits + 64; i++) begin
+      bit data;
+      if (!plan.with_mark && !plan.zero_data) begin
+        nrz[j+i] = ((j + i - start - plan.preamble_offset) % 4) < 2;
+        continue;
+      end
+      data = 1'($urandom_range(1));
+      if (plan.zero_data || (i >= 200 && i < 200 + plan.zero_run)) data = 0;
+      precode(j + i, data, mode);
+      written[j+i] = data;
+    end
+  endfunction
+
+  function automatic int adc_level(longint j);
+    return unit * q_of(j + delay, adc_target) + offset;
+  endfunction
+
+  // one ADC word, mirroring the gate and NCO rules on integer positions
+  task automatic drive_word(bit read_gate, bit servo_gate, int plan_index);
+    int          samples[8];
+    logic [47:0] adc;
+
+    if (open && (!read_gate || servo_gate)) begin
+      records[$].stop = bits;
+      records[$].servo_end = servo_gate;
+      open = 0;
+    end
+    if (!read_gate) armed = 1;
+    else if (!servo_gate && armed) begin
+      record_t record;
+      armed = 0;
+      open  = 1;
+      if (preset_mode) begin
+        spacing   = load_spacing;
+        lane_next = load_lane;
+      end
+      record.start = bits;
+      record.stop = -1;
+      record.servo_end = 0;
+      record.sector_bits = sector_bits;
+      record.pattern = pattern;
+      record.length = length;
+      record.tolerance = tolerance;
+      record.win_lo = win_lo;
+      record.win_hi = win_hi;
+      record.plan = plan_index;
+      records.push_back(record);
+      write_sector(plan_index, bits);
+    end
+
+    foreach (samples[k]) samples[k] = offset;
+    while (lane_next < 8) begin
+      samples[lane_next] = adc_level(bits);
+      if (spacing == 2 && lane_next < 7) samples[lane_next+1] = 2 * offset - samples[lane_next];
+      word_of[bits] = words;
+      bits++;
+      lane_next += spacing;
+    end
+    lane_next -= 8;
+
+    foreach (samples[k]) begin
+      check(samples[k] >= -32 && samples[k] < 32, $sformatf("sample %0d of word %0d", k, words));
+      adc[6*k+:6] = 6'(samples[k]);
+    end
+    model.step(adc, read_gate, servo_gate);
+    words++;
+    #1;
+
+    check(model.bit_count() == bits, $sformatf("bit count after word %0d", words - 1));
+    check(model.nco_phase() == lane_next << 22, $sformatf("phase after word %0d", words - 1));
+  endtask
+
+  task automatic drive_plans();
+    foreach (plans[p]) begin
+      plan_t plan = plans[p];
+      int    spacing_after = preset_mode ? load_spacing : spacing;
+      int    read_words = (plan.read_bits * spacing_after + 7) / 8;
+      int    servo_word = (plan.servo_bit < 0) ? -1 : plan.servo_bit * spacing_after / 8;
+
+      for (int w = 0; w < plan.gap_words; w++) begin
+        if (w == plan.gap_words / 2 && plan.write_addr >= 0) begin
+          write_reg(plan.write_addr, plan.write_data);
+        end
+        drive_word(0, 0, p);
+      end
+      for (int w = 0; w < plan.servo_lead; w++) drive_word(1, 1, p);
+      for (int w = 0; w < read_words; w++) begin
+        drive_word(1, servo_word >= 0 && w >= servo_word, p);
+      end
+    end
+    repeat (200) drive_word(0, 0, -1);
+  endtask
+
+  // expected packets from the written NRZ, independent of the detector
+  function automatic void add_beat(longint first, int lanes, bit sop, bit last, bit bad, int cause);
+    nrc_exp_beat_t beat;
+    beat.data = '0;
+    beat.keep = '0;
+    foreach (beat.word[i]) beat.word[i] = -1;
+    for (int i = 0; i < lanes; i++) begin
+      beat.data[8*i+:8] = {postcode(first + i, mode), 7'(unit * q_of(first + i, det_target))};
+      beat.keep[i] = 1;
+      beat.word[i] = word_of[first+i];
+    end
+    beat.sop   = sop;
+    beat.last  = last;
+    beat.bad   = bad;
+    beat.cause = 3'(cause);
+    expected.push_back(beat);
+  endfunction
+
+  function automatic void expect_packets();
+    foreach (records[r]) begin
+      record_t rec = records[r];
+      plan_t   plan = plans[rec.plan];
+      longint  mark = -1;
+      int      early = rec.servo_end ? 4 : 3;
+      int      cause;
+      bit      bad;
+
+      for (longint m = rec.start + rec.win_lo; m <= rec.start + rec.win_hi; m++) begin
+        int distance = 0;
+        if (m + rec.length > rec.stop) break;
+        for (int i = 0; i < rec.length; i++) begin
+          distance += postcode(m + i, mode) != rec.pattern[rec.length-1-i];
+        end
+        if (distance <= rec.tolerance) begin
+          mark = m;
+          break;
+        end
+      end
+
+      if (mark < 0) begin
+        cause = (rec.stop < rec.start + rec.win_hi + rec.length) ? early : 2;
+        bad   = 1;
+        add_beat(0, 0, 1, 1, 1, cause);
+      end else begin
+        longint first = mark + rec.length;
+        longint limit = first + rec.sector_bits;
+        longint stop = (rec.stop < limit) ? rec.stop : limit;
+        bad   = rec.stop < limit + 16;
+        cause = bad ? early : 0;
+        check(first == rec.data_at, $sformatf("attempt %0d mark at %0d", r, mark));
+        for (longint j = first; j < stop; j++) begin
+          check(postcode(j, mode) == written[j], $sformatf("attempt %0d bit %0d", r, j));
+        end
+        if (stop == first) add_beat(0, 0, 1, 1, bad, cause);
+        for (longint j = first; j < stop; j += 8) begin
+          bit last = j + 8 >= stop;
+          add_beat(j, last ? int'(stop - j) : 8, j == first, last, last && bad, last ? cause : 0);
+        end
+      end
+      check(cause == plan.intent && bad == plan.intent_bad, $sformatf(
+            "attempt %0d outcome %0d/%0d, planned %0d/%0d",
+            r,
+            cause,
+            bad,
+            plan.intent,
+            plan.intent_bad
+            ));
+    end
+  endfunction
+
+  function automatic void compare_beats(string label);
+    int bad_count = 0;
+    expect_packets();
+    check(model.beats.size() == expected.size(), $sformatf(
+          "%s: %0d beats, expected %0d", label, model.beats.size(), expected.size()));
+    foreach (expected[i]) begin
+      nrc_exp_beat_t got;
+      nrc_exp_beat_t want = expected[i];
+      bit            same;
+      if (i >= model.beats.size()) break;
+      got = model.beats[i];
+      same = got.data == want.data && got.keep == want.keep && got.last == want.last
+          && got.sop == want.sop && got.bad == want.bad && got.cause == want.cause;
+      foreach (want.word[k]) same &= got.word[k] == want.word[k];
+      check(same, $sformatf(
+            "%s: beat %0d data %h/%h keep %h/%h flags %b%b%b%0d/%b%b%b%0d",
+            label,
+            i,
+            got.data,
+            want.data,
+            got.keep,
+            want.keep,
+            got.sop,
+            got.last,
+            got.bad,
+            got.cause,
+            want.sop,
+            want.last,
+            want.bad,
+            want.cause
+            ));
+      if (got.bad) bad_count++;
+    end
+    $display("[tb_model] %s: %0d packets, %0d beats, %0d bad", label, records.size(),
+             expected.size(), bad_count);
+    check(model.reg_read('h090) == records.size(), $sformatf("%s: PACKETS", label));
+    check(model.reg_read('h094) == bad_count, $sformatf("%s: BAD_PACKETS", label));
+  endfunction
+
+  function automatic plan_t plan_of(int gap_words, int preamble_offset, bit with_mark,
+                                    int read_bits, int intent, bit intent_bad);
+    plan_t plan;
+    plan.gap_words = gap_words;
+    plan.servo_lead = 0;
+    plan.preamble_offset = preamble_offset;
+    plan.with_mark = with_mark;
+    plan.mark_errors = 0;
+    plan.zero_data = 0;
+    plan.zero_run = 0;
+    plan.read_bits = read_bits;
+    plan.servo_bit = -1;
+    plan.intent = intent;
+    plan.intent_bad = intent_bad;
+    plan.write_addr = -1;
+    plan.write_data = 0;
+    return plan;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // 2.0 samples per bit, PR4, 1+D^2, DC loop on an offset input
+  // ---------------------------------------------------------------------------
+  task automatic scenario_dc();
+    plan_t plan;
+
+    start_scenario();
+    adc_target = '{1, 0, -1, 0};
+    det_target = adc_target;
+    unit = 14;
+    mode = 2;
+    delay = 3;
+    offset = 2;
+    load_spacing = 2;
+    load_lane = 0;
+    preset_mode = 1;
+    write_reg('h004, 32'h0000_0450);
+    write_reg('h00C, 4);
+    write_reg('h010, 32'h000E_0701);
+    write_reg('h014, 32'h0000_B38F);
+    write_reg('h020, 768);
+
+    plan = plan_of(60, 0, 1, 144 + 768 + 40, 0, 0);
+    plan.zero_run = 300;
+    plans.push_back(plan);
+    plan = plan_of(200, 0, 1, 144 + 517 + 7, 3, 1);
+    plan.write_addr = 'h020;
+    plan.write_data = 517;
+    plans.push_back(plan);
+    plans.push_back(plan_of(60, 0, 1, 144 + 517 + 16, 0, 0));
+    drive_plans();
+
+    check(model.dc_estimate() > 2048 - 16 && model.dc_estimate() <= 2048, $sformatf(
+          "DC estimate %0d", model.dc_estimate()));
+    compare_beats("DC loop");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // 2.0 samples per bit on odd samples, EPR4 from two taps, no precoder
+  // ---------------------------------------------------------------------------
+  task automatic scenario_epr4();
+    plan_t plan;
+
+    start_scenario();
+    adc_target = '{1, 0, -1, 0};
+    det_target = '{1, 1, -1, -1};
+    unit = 15;
+    mode = 0;
+    delay = 0;
+    offset = 0;
+    load_spacing = 2;
+    load_lane = 1;
+    preset_mode = 1;
+    write_reg('h004, 32'h0000_0013);
+    write_reg('h008, 32'h0000_8000);
+    write_reg('h130, 32'h0080_0000);
+    write_reg('h010, 32'h000F_7711);
+    write_reg('h040, 32);
+    write_reg('h044, 32);
+    write_reg('h04C, 0);
+    write_reg('h014, 32'h0000_B38F);
+    write_reg('h020, 600);
+
+    // read gate high from reset arms nothing
+    repeat (30) drive_word(1, 0, 0);
+    check(records.size() == 0, "attempt without a low read gate");
+
+    plans.push_back(plan_of(60, 5, 1, 144 + 600 + 60, 0, 0));
+    plan = plan_of(60, 2, 1, 400, 4, 1);
+    plan.servo_bit = 100;
+    plans.push_back(plan);
+    plan = plan_of(60, 7, 1, 144 + 600 + 40, 0, 0);
+    plan.servo_lead = 3;
+    plans.push_back(plan);
+    drive_plans();
+    compare_beats("EPR4");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // 1.0 sample per bit, PR4, 1+D, packet outcome rules
+  // ---------------------------------------------------------------------------
+  task automatic scenario_outcomes();
+    plan_t plan;
+
+    start_scenario();
+    adc_target = '{1, 0, -1, 0};
+    det_target = adc_target;
+    unit = 15;
+    mode = 1;
+    delay = 0;
+    offset = 0;
+    load_spacing = 1;
+    load_lane = 0;
+    preset_mode = 1;
+    write_reg('h004, 32'h0000_0215);
+    write_reg('h150, 32'h0040_0000);
+    write_reg('h010, 32'h000F_0701);
+    write_reg('h040, 32);
+    write_reg('h04C, 0);
+    write_reg('h014, 32'h0000_B38F);
+    write_reg('h020, 1000);
+
+    plan = plan_of(60, 3, 1, 3 + 144 + 1000 + 40, 0, 0);
+    plan.servo_lead = 2;
+    plans.push_back(plan);
+    plans.push_back(plan_of(60, 3, 1, 3 + 144 + 500, 3, 1));
+    plan = plan_of(60, 3, 1, 3 + 144 + 1100, 4, 1);
+    plan.servo_bit = 3 + 144 + 300;
+    plans.push_back(plan);
+    plans.push_back(plan_of(60, 0, 0, 400, 2, 1));
+    plans.push_back(plan_of(60, 0, 0, 264, 3, 1));
+    plans.push_back(plan_of(60, 0, 0, 272, 2, 1));
+    plans.push_back(plan_of(60, 0, 1, 144, 3, 1));
+    plans.push_back(plan_of(60, 0, 1, 144 + 1000 + 8, 3, 1));
+    plans.push_back(plan_of(60, 0, 1, 144 + 1000 + 16, 0, 0));
+
+    plans.push_back(plan_of(60, 1, 1, 144 + 1000 + 15, 3, 1));
+
+    // attempts queued behind each other
+    plans.push_back(plan_of(2, 0, 1, 144 + 1000 + 16, 0, 0));
+    plans.push_back(plan_of(1, 0, 0, 16, 3, 1));
+    plans.push_back(plan_of(1, 0, 0, 8, 3, 1));
+    plans.push_back(plan_of(3, 0, 1, 160, 3, 1));
+    plans.push_back(plan_of(1, 0, 0, 24, 3, 1));
+
+    // tolerance 2 accepts two wrong bits and rejects three
+    plan = plan_of(200, 1, 1, 144 + 1000 + 30, 0, 0);
+    plan.mark_errors = 2;
+    plan.write_addr = 'h018;
+    plan.write_data = 32'h0000_0210;
+    plans.push_back(plan);
+    plan = plan_of(60, 1, 1, 400, 2, 1);
+    plan.mark_errors = 3;
+    plan.zero_data = 1;
+    plans.push_back(plan);
+
+    // window edges, mark at B + 130
+    plan = plan_of(200, 2, 1, 400, 3, 1);
+    plan.write_addr = 'h01C;
+    plan.write_data = 32'h0082_0060;
+    plans.push_back(plan);
+    plan = plan_of(200, 2, 1, 400, 3, 1);
+    plan.write_addr = 'h01C;
+    plan.write_data = 32'h0100_0082;
+    plans.push_back(plan);
+    plan = plan_of(200, 2, 1, 400, 2, 1);
+    plan.zero_data = 1;
+    plan.write_addr = 'h01C;
+    plan.write_data = 32'h0100_0083;
+    plans.push_back(plan);
+    plan = plan_of(200, 2, 1, 400, 2, 1);
+    plan.zero_data = 1;
+    plan.write_addr = 'h01C;
+    plan.write_data = 32'h0081_0060;
+    plans.push_back(plan);
+
+    // shortest sector
+    plan = plan_of(200, 0, 1, 144 + 8 + 16, 0, 0);
+    plan.write_addr = 'h020;
+    plan.write_data = 8;
+    plans.push_back(plan);
+    drive_plans();
+    compare_beats("outcomes");
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  initial begin
+    #(WatchdogWords);
+    $display("TEST FAILED %s: watchdog after %0d words", test_name, WatchdogWords);
+    $fatal(1);
+  end
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    if (test_name != "selftest") begin
+      $display("TEST FAILED %s: unknown test", test_name);
+      $fatal(1);
+    end
+
+    check_coefficients();
+    check_interpolator();
+    check_equalizer();
+    check_detector();
+    check_detector_noisy();
+    check_nco();
+    check_dc();
+    check_registers();
+    scenario_dc();
+    scenario_epr4();
+    scenario_outcomes();
+
+    $display("[tb_model] %0d checks, %0d failed", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule

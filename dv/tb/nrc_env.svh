@@ -1,0 +1,206 @@
+// =============================================================================
+// nrc_env.svh : testbench environment around one DUT
+// =============================================================================
+
+class nrc_env;
+
+  virtual nrc_tb_if       vif;
+  nrc_apb_driver          apb;
+  nrc_axis_agent          axis;
+  nrc_word_source         source;
+  nrc_model               model;
+  nrc_scoreboard          scoreboard;
+
+  // word count, word 0 is the first after reset and word the latest captured
+  bit                     release_pending;
+  int                     edges_since_release;
+  longint                 word;
+
+  // observations per word
+  logic             [7:0] last_code;
+  bit                     code_seen;
+
+  // NCO bits per word with the read gate high
+  int                     bits_per_word[int];
+
+  function new(virtual nrc_tb_if vif);
+    this.vif   = vif;
+    apb        = new(vif);
+    axis       = new(vif);
+    source     = new();
+    model      = new();
+    scoreboard = new(model);
+    word       = -1;
+  endfunction
+
+  // ===========================================================================
+  // Word clock
+  // ===========================================================================
+  // Both resets fall before the first clock edge, as at power-on.
+  task start();
+    vif.rst_n        = 1'b1;
+    vif.preset_n     = 1'b1;
+    vif.adc_data     = '0;
+    vif.read_gate    = 1'b0;
+    vif.servo_gate   = 1'b0;
+    vif.tready       = 1'b1;
+    vif.servo_tready = 1'b1;
+    apb.idle();
+    #100ps;
+    vif.rst_n    = 1'b0;
+    vif.preset_n = 1'b0;
+    fork
+      word_loop();
+    join_none
+  endtask
+
+  // Inputs for edge k are driven at the falling edge before it, in one
+  // process, so that the beat seen here is the one edge k accepts.
+  task word_loop();
+    forever begin
+      logic          [47:0] adc;
+      bit                   read_gate;
+      bit                   servo_gate;
+      longint               bits_before;
+      int                   produced;
+      nrc_dut_beat_t        beat;
+
+      @(negedge vif.clk);
+      if (release_pending) begin
+        vif.rst_n = 1'b1;
+        release_pending = 1'b0;
+        edges_since_release = -1;
+      end
+
+      if (!vif.rst_n) begin
+        drive_quiet();
+        if (vif.tvalid) fail_test("TVALID high while rst_ni is low");
+        continue;
+      end
+
+      // the logic leaves reset after edge r + 1, word 0 is captured at r + 2
+      edges_since_release++;
+      if (edges_since_release < 2) begin
+        drive_quiet();
+        if (vif.tvalid) fail_test("TVALID high before the core left reset");
+        if (vif.vga_code != 8'd128) fail_test("vga_code_o left 128 before the core left reset");
+        continue;
+      end
+      word = edges_since_release - 2;
+
+      // VGA code shown after edge word - 1
+      if (!code_seen || vif.vga_code != last_code) begin
+        source.afe.set_code(word - 1, vif.vga_code);
+        last_code = vif.vga_code;
+        code_seen = 1'b1;
+      end
+
+      source.next(word, adc, read_gate, servo_gate);
+      vif.adc_data   = adc;
+      vif.read_gate  = read_gate;
+      vif.servo_gate = servo_gate;
+      axis.drive();
+
+      if (axis.sample(word, beat)) scoreboard.add(beat);
+
+      bits_before = model.bit_count();
+      model.step(adc, read_gate, servo_gate);
+      produced = int'(model.bit_count() - bits_before);
+      if (read_gate) bits_per_word[produced]++;
+      scoreboard.compare();
+    end
+  endtask
+
+  function void drive_quiet();
+    vif.adc_data   = '0;
+    vif.read_gate  = 1'b0;
+    vif.servo_gate = 1'b0;
+    axis.drive();
+  endfunction
+
+  task wait_words(longint count);
+    repeat (count) @(negedge vif.clk);
+    #1ps;
+  endtask
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+  function void core_reset_assert();
+    vif.rst_n = 1'b0;
+  endfunction
+
+  // Release at the next falling edge of clk, with a fresh model, medium and
+  // word count. Returns once the release has happened.
+  task core_reset_release();
+    source.restart();
+    model = new();
+    scoreboard.restart(model);
+    code_seen       = 1'b0;
+    release_pending = 1'b1;
+    while (release_pending) @(negedge vif.clk);
+  endtask
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  task reg_write(int unsigned addr, logic [31:0] data);
+    bit err;
+    if (!source.idle() || word - source.last_active < QuietWords)
+      fail_test($sformatf("register write to 0x%03x while the input is not quiet", addr));
+    apb.write(12'(addr), data, err);
+    if (err) fail_test($sformatf("write of 0x%08x to 0x%03x returned PSLVERR", data, addr));
+    model.reg_write(addr, data);
+  endtask
+
+  task reg_read(int unsigned addr, output logic [31:0] data);
+    bit err;
+    apb.read(12'(addr), data, err);
+    if (err) fail_test($sformatf("read of 0x%03x returned PSLVERR", addr));
+  endtask
+
+  task reg_check(int unsigned addr, logic [31:0] expected, string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== expected)
+      fail_test($sformatf("%s at 0x%03x: 0x%08x, not 0x%08x", what, addr, data, expected));
+  endtask
+
+  // Poll ID until the core-in-reset flag has cleared.
+  task wait_apb_ready(int unsigned limit = 64);
+    for (int unsigned i = 0; i < limit; i++) begin
+      logic [31:0] data;
+      bit          err;
+      apb.read(12'(nrc_off_id()), data, err);
+      if (!err) begin
+        if (data !== 32'(nrc_id_value())) fail_test($sformatf("ID reads 0x%08x", data));
+        return;
+      end
+    end
+    fail_test("APB accesses still return PSLVERR long after reset");
+  endtask
+
+  // ===========================================================================
+  // Waiting for the stream
+  // ===========================================================================
+  task wait_quiet(longint words = QuietWords);
+    while (!source.idle()) wait_words(1);
+    while (word - source.last_active < words) wait_words(1);
+  endtask
+
+  // Packets arrive, every beat is compared and nothing more follows.
+  task wait_packets(int count, longint limit = 20000);
+    longint waited = 0;
+    wait_quiet();
+    while (scoreboard.packets.size() < count) begin
+      wait_words(1);
+      if (++waited > limit)
+        fail_test($sformatf("%0d of %0d packets arrived", scoreboard.packets.size(), count));
+    end
+    wait_words(200);
+    if (scoreboard.packets.size() != count)
+      fail_test($sformatf("%0d packets for %0d attempts", scoreboard.packets.size(), count));
+    scoreboard.final_check();
+  endtask
+
+endclass

@@ -1,0 +1,58 @@
+/* =============================================================================
+ * nrc_regs_dpi.c : register offsets and fields for the testbench
+ * =============================================================================
+ */
+
+/* The path is relative to this file so that the build folder does not matter. */
+#include "../../sw/nrc_regs.h"
+
+/* Verilator builds this file as C++, and DPI needs C linkage. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ---------------------------------------------------------------------------
+ * Offsets
+ * ---------------------------------------------------------------------------
+ */
+int nrc_off_id(void)            { return NRC_ID; }
+int nrc_off_ctrl(void)          { return NRC_CTRL; }
+int nrc_off_phase_preset(void)  { return NRC_PHASE_PRESET; }
+int nrc_off_dc_ctrl(void)       { return NRC_DC_CTRL; }
+int nrc_off_target(void)        { return NRC_TARGET; }
+int nrc_off_sync_pattern(void)  { return NRC_SYNC_PATTERN; }
+int nrc_off_sync_ctrl(void)     { return NRC_SYNC_CTRL; }
+int nrc_off_sync_win(void)      { return NRC_SYNC_WIN; }
+int nrc_off_sector_bits(void)   { return NRC_SECTOR_BITS; }
+int nrc_off_split_bits(void)    { return NRC_SPLIT_BITS; }
+int nrc_off_eq_tap(int i)       { return NRC_EQ_TAP(i); }
+int nrc_off_status(void)        { return NRC_STATUS; }
+int nrc_off_nco_step(void)      { return NRC_NCO_STEP; }
+int nrc_off_vga_dc(void)        { return NRC_VGA_DC; }
+int nrc_off_packets(void)       { return NRC_PACKETS; }
+int nrc_off_bad_packets(void)   { return NRC_BAD_PACKETS; }
+int nrc_off_zone_step(int z)    { return NRC_ZONE_STEP(z); }
+int nrc_off_zone_vga(int z)     { return NRC_ZONE_VGA(z); }
+int nrc_id_value(void)          { return (int)NRC_ID_VALUE; }
+
+/* ---------------------------------------------------------------------------
+ * Field shifts
+ * ---------------------------------------------------------------------------
+ */
+int nrc_ctrl_zone_shift(void)         { return NRC_CTRL_ZONE_SHIFT; }
+int nrc_ctrl_preset_mode_shift(void)  { return NRC_CTRL_PRESET_MODE_SHIFT; }
+int nrc_ctrl_dc_en_shift(void)        { return NRC_CTRL_DC_EN_SHIFT; }
+int nrc_ctrl_postcoder_shift(void)    { return NRC_CTRL_POSTCODER_SHIFT; }
+int nrc_target_f0_shift(void)         { return NRC_TARGET_F0_SHIFT; }
+int nrc_target_f1_shift(void)         { return NRC_TARGET_F1_SHIFT; }
+int nrc_target_f2_shift(void)         { return NRC_TARGET_F2_SHIFT; }
+int nrc_target_f3_shift(void)         { return NRC_TARGET_F3_SHIFT; }
+int nrc_target_u_shift(void)          { return NRC_TARGET_U_SHIFT; }
+int nrc_sync_ctrl_length_shift(void)  { return NRC_SYNC_CTRL_LENGTH_SHIFT; }
+int nrc_sync_ctrl_tolerance_shift(void) { return NRC_SYNC_CTRL_TOLERANCE_SHIFT; }
+int nrc_sync_win_lo_shift(void)       { return NRC_SYNC_WIN_LO_SHIFT; }
+int nrc_sync_win_hi_shift(void)       { return NRC_SYNC_WIN_HI_SHIFT; }
+
+#ifdef __cplusplus
+}
+#endif

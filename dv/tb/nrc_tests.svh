@@ -1,0 +1,636 @@
+// =============================================================================
+// nrc_tests.svh : top-level tests
+// =============================================================================
+
+// =============================================================================
+// Registers
+// =============================================================================
+class nrc_test_regs_basic extends nrc_test_base;
+
+  // Random value inside the specified range of every field. AGC_EN and
+  // ADAPT_EN stay clear because their units are not built.
+  function logic [31:0] legal_value(int unsigned addr);
+    logic [31:0] value = $urandom;
+    if (addr == nrc_off_ctrl()) value &= ~((32'd1 << 7) | (32'd1 << 8));
+    if (addr == nrc_off_target()) value[20:16] = 5'(nrc_random::range(1, 31));
+    if (addr == nrc_off_sync_ctrl()) value[5:0] = 6'(nrc_random::range(8, 32));
+    if (addr == nrc_off_sector_bits()) value[19:0] = 20'(nrc_random::range(8, 20'hF_FFFF));
+    return value;
+  endfunction
+
+  function bit is_mapped(int unsigned addr);
+    int unsigned        addrs   [$];
+    logic        [31:0] masks   [$];
+    bit                 writable[$];
+    mapped_registers(addrs, masks, writable);
+    foreach (addrs[i]) if (addrs[i] == (addr & 'hFFC)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task expect_error(bit write, int unsigned addr, logic [3:0] strb, string what);
+    logic  [31:0] data;
+    bit           err;
+    string        access = write ? "write to" : "read of";
+    env.apb.transfer(write, 12'(addr), $urandom, strb, data, err);
+    if (!err)
+      fail_test($sformatf("no PSLVERR on %s %s 0x%03x (strobe %x)", what, access, addr, strb));
+  endtask
+
+  virtual task body();
+    int unsigned        addrs   [$];
+    logic        [31:0] masks   [$];
+    bit                 writable[$];
+    int unsigned        unmapped[$];
+
+    int unsigned        ctrl;
+    int unsigned        pattern;
+    logic        [31:0] data;
+    bit                 err;
+
+    ctrl    = nrc_off_ctrl();
+    pattern = nrc_off_sync_pattern();
+    mapped_registers(addrs, masks, writable);
+
+    // reset values
+    check_all_registers("reset value");
+    env.reg_check(nrc_off_id(), 32'(nrc_id_value()), "ID against NRC_ID_VALUE");
+
+    // read back, with every reserved bit written as one
+    foreach (addrs[i]) if (writable[i]) env.reg_write(addrs[i], legal_value(addrs[i]) | ~masks[i]);
+    check_all_registers("read back");
+
+    // paddr[1:0] is ignored
+    for (int offset = 1; offset < 4; offset++) begin
+      env.reg_check(ctrl + offset, env.model.reg_read(ctrl), "CTRL at a byte address");
+    end
+    env.reg_write(pattern + 3, $urandom);
+    env.reg_check(pattern, env.model.reg_read(pattern), "SYNC_PATTERN written at +3");
+
+    // refused accesses
+    foreach (addrs[i]) if (!writable[i]) expect_error(1'b1, addrs[i], 4'hF, "RO");
+    unmapped = '{'h028, 'h02C, 'h030, 'h03C, 'h068, 'h07C, 'h08C, 'h098};
+    unmapped = {unmapped, 'h0FC, 'h108, 'h10C, 'h1FC, 'h200, 'h400, 'h800, 'hFFC};
+    repeat (24) begin
+      int unsigned addr = $urandom % 4096;
+      if (!is_mapped(addr)) unmapped.push_back(addr);
+    end
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
+      expect_error(1'b1, unmapped[i], 4'hF, "unmapped");
+    end
+    for (int strb = 0; strb < 15; strb++) begin
+      expect_error(1'b1, nrc_off_sync_pattern(), 4'(strb), "partial");
+      expect_error(1'b1, nrc_off_eq_tap(strb % Taps), 4'(strb), "partial");
+    end
+    check_all_registers("after refused accesses");
+
+    // VGA code follows the selected zone
+    zone = 9;
+    env.reg_write(nrc_off_zone_vga(zone), 8'd151);
+    env.reg_write(nrc_off_ctrl(), ctrl_word());
+    env.wait_words(16);
+    if (env.vif.vga_code != 8'd151) fail_test($sformatf("vga_code_o is %0d", env.vif.vga_code));
+    env.reg_check(nrc_off_vga_dc(), env.model.reg_read(nrc_off_vga_dc()), "VGA_DC");
+
+    // APB reset alone keeps the configuration, and an access in the first
+    // cycle after it completes normally
+    #1731ps;
+    env.vif.preset_n = 1'b0;
+    env.wait_words(40);
+    if (env.vif.vga_code != 8'd151) fail_test("vga_code_o changed under the APB reset");
+    @(negedge env.vif.pclk);
+    env.vif.preset_n = 1'b1;
+    env.apb.transfer(1'b0, 12'(ctrl), '0, 4'h0, data, err, 1'b1);
+    if (err) fail_test("first access after the APB reset returned PSLVERR");
+    if (data !== env.model.reg_read(ctrl))
+      fail_test($sformatf("CTRL after the APB reset: %08x", data));
+    check_all_registers("after the APB reset");
+  endtask
+
+endclass
+
+// =============================================================================
+// Preset timing in every zone
+// =============================================================================
+class nrc_test_preset_zones extends nrc_test_base;
+
+  virtual task body();
+    load_case("eq_pr4_d20.txt");
+    env.scoreboard.check_latency = 1'b1;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+
+    for (int z = 0; z < Zones; z++) begin
+      int  vga = 128 + ((z % 5) - 2) * 6;
+      real scale = 1.0 / nrc_afe::gain(8'(vga));
+
+      sector_bits = (z == 0) ? 32768 : 4096;
+      env.wait_quiet();
+      if (z == 0) program_datapath();
+      else program_sync();
+      env.reg_write(nrc_off_zone_vga(z), vga);
+      program_zone(z);
+      env.wait_words(16);
+      if (env.vif.vga_code != 8'(vga))
+        fail_test($sformatf("zone %0d: vga_code_o %0d", z, env.vif.vga_code));
+
+      void'(good_sector(0, scale));
+      finish_plans();
+      env.reg_check(nrc_off_nco_step(), env.model.reg_read(nrc_off_nco_step()), "NCO_STEP");
+      env.reg_check(nrc_off_status(), 32'd0, "STATUS when idle");
+    end
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Near the top rate, eight bits in one word and seven in the next
+// =============================================================================
+class nrc_test_preset_top_rate_8_7 extends nrc_test_base;
+
+  task check_counts(string what, int low, int high);
+    foreach (env.bits_per_word[count]) begin
+      $display("%s: %0d words with %0d bits", what, env.bits_per_word[count], count);
+      if (count < low || count > high) fail_test($sformatf("%s: %0d bits in a word", what, count));
+    end
+    for (int count = low; count <= high; count++) begin
+      if (!env.bits_per_word.exists(count))
+        fail_test($sformatf("%s: no word of %0d bits", what, count));
+    end
+  endtask
+
+  virtual task body();
+    load_case("eq_pr4_d20.txt");
+    env.scoreboard.check_latency = 1'b1;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 8192;
+    program_datapath();
+
+    // 16/15 samples per bit, rounded down to 0x444444
+    env.reg_write(nrc_off_zone_step(15), 32'h0044_4444);
+    program_zone(15);
+    env.bits_per_word.delete();
+    void'(good_sector());
+    finish_plans();
+    check_counts("step 0x444444", 7, 8);
+
+    // exactly one sample per bit
+    env.wait_quiet();
+    sector_bits = 4096;
+    program_sync();
+    env.reg_write(nrc_off_zone_step(14), 32'h0040_0000);
+    program_zone(14);
+    env.bits_per_word.delete();
+    void'(good_sector());
+    finish_plans();
+    check_counts("step 0x400000", 8, 8);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Light random backpressure, no overflow expected
+// =============================================================================
+class nrc_test_backpressure extends nrc_test_base;
+
+  virtual task body();
+    load_case("eq_epr4_d20.txt");
+    postcoder = 1;
+    dc_enable = 1'b1;
+    env.source.channel.dc_offset = 1.5;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    program_datapath();
+    env.axis.set_mode(ReadyRandom, 85);
+
+    program_zone(0);
+    void'(good_sector());
+    void'(good_sector());
+    finish_plans();
+
+    program_zone(4);
+    void'(good_sector());
+    finish_plans();
+    if (!env.axis.ready_dropped) fail_test("TREADY never went low");
+  endtask
+
+endclass
+
+// =============================================================================
+// Overflow of the skid buffer inside one packet
+// =============================================================================
+class nrc_test_overflow extends nrc_test_base;
+
+  virtual task body();
+    nrc_sector_plan plan;
+    int             delivered;
+
+    load_case("eq_pr4_d20.txt");
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    program_datapath();
+    program_zone(0);
+    env.scoreboard.allow_overflow = 1'b1;
+
+    // TREADY drops once the packet is flowing
+    plan = good_sector();
+    plan.expect_kind = ExpectOverflow;
+    while (env.scoreboard.beats_compared < 10) env.wait_words(1);
+    env.axis.set_mode(ReadyLow);
+    env.wait_words(400);
+    env.axis.set_mode(ReadyHigh);
+
+    // the next sector arrives whole
+    void'(good_sector());
+    finish_plans(1'b0);
+    delivered = env.scoreboard.packets[0].data.size();
+    if (delivered == 0) fail_test("no data beat arrived before the overflow");
+    $display("overflow: %0d of %0d data bits arrived before the end beat", delivered, sector_bits);
+  endtask
+
+endclass
+
+// =============================================================================
+// TREADY low across two packets and several short attempts
+// =============================================================================
+class nrc_test_tready_low_two_packets extends nrc_test_base;
+
+  virtual task body();
+    int short_attempts = 4;
+
+    load_case("eq_pr4_d20.txt");
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 1024;
+    program_datapath();
+    program_zone(2);
+    env.scoreboard.allow_overflow = 1'b1;
+    env.axis.set_mode(ReadyLow);
+
+    for (int i = 0; i < 2; i++) begin
+      nrc_sector_plan plan = good_sector();
+      plan.expect_kind = ExpectOverflow;
+    end
+    for (int i = 0; i < short_attempts; i++) begin
+      nrc_sector_plan plan = new_plan(ExpectOverflow);
+      schedule(plan);
+    end
+    env.wait_quiet(400);
+    if (env.scoreboard.packets.size() != 0) fail_test("a packet ended while TREADY was low");
+
+    env.axis.set_mode(ReadyHigh);
+    void'(good_sector());
+    finish_plans(1'b0);
+
+    // everything after the first packet waited behind its end beat
+    for (int i = 1; i < plans.size() - 1; i++) begin
+      nrc_packet packet = env.scoreboard.packets[i];
+      if (packet.beats != 1 || !packet.overflow)
+        fail_test($sformatf("packet %0d is not a single overflow beat", i));
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Core reset in mid-sector with APB traffic
+// =============================================================================
+typedef struct {
+  bit          write;
+  int unsigned addr;
+  logic [31:0] data;
+  bit          err;
+  time         begin_time;
+  time         end_time;
+} nrc_access_t;
+
+class nrc_test_rst_mid_traffic extends nrc_test_base;
+
+  bit          traffic_on;
+  bit          traffic_done;
+  bit          writes_allowed;
+
+  nrc_access_t accesses       [$];
+
+  // Reads until the core is in reset, then reads and writes
+  task traffic();
+    int unsigned reads    [4];
+    int          turn = 0;
+    reads = '{nrc_off_id(), nrc_off_ctrl(), nrc_off_sector_bits(), nrc_off_status()};
+    while (traffic_on) begin
+      nrc_access_t access;
+      int unsigned target = (turn % 4 == 1) ? nrc_off_ctrl() : nrc_off_sector_bits();
+      access.write = writes_allowed && (turn % 2 == 1);
+      access.addr = access.write ? target : reads[turn%4];
+      access.begin_time = $time;
+      env.apb.transfer(access.write, 12'(access.addr), 32'h123, 4'hF, access.data, access.err);
+      access.end_time = $time;
+      accesses.push_back(access);
+      turn++;
+    end
+    traffic_done = 1'b1;
+  endtask
+
+  virtual task body();
+    time         fall_time;
+    time         rise_time;
+    time         settled_time;
+    logic [31:0] data;
+    bit          err;
+    bit          cleared;
+    int          polls;
+    int          first_good;
+    int          served = 0;
+    int          refused = 0;
+    int          refused_writes = 0;
+
+    load_case("eq_pr4_d20.txt");
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 8192;
+    program_datapath();
+    program_zone(0);
+
+    // traffic during the sector
+    void'(good_sector());
+    while (env.scoreboard.beats_compared < 40) env.wait_words(1);
+    traffic_on = 1'b1;
+    fork
+      traffic();
+    join_none
+    env.wait_words(200);
+
+    // reset at an instant unrelated to either clock
+    #1377ps;
+    env.core_reset_assert();
+    fall_time = $time;
+    repeat (4) @(posedge env.vif.pclk);
+    settled_time   = $time;
+    writes_allowed = 1'b1;
+    env.wait_words(120);
+    traffic_on = 1'b0;
+    while (!traffic_done) @(negedge env.vif.pclk);
+
+    foreach (accesses[i]) begin
+      nrc_access_t        access = accesses[i];
+
+      string              where = $sformatf("0x%03x", access.addr);
+      logic        [31:0] expected = env.model.reg_read(access.addr);
+      if (access.begin_time < fall_time && access.end_time < fall_time) begin
+        served++;
+        if (access.err) fail_test({"PSLVERR before reset at ", where});
+        if (access.addr != nrc_off_status() && access.data !== expected)
+          fail_test({"wrong read before reset at ", where});
+      end else if (access.begin_time >= settled_time) begin
+        refused++;
+        if (access.write) refused_writes++;
+        if (!access.err) fail_test({"no PSLVERR during reset at ", where});
+        if (!access.write && access.data !== '0)
+          fail_test({"PRDATA not zero during reset at ", where});
+      end
+    end
+    if (served == 0 || refused_writes == 0 || refused == refused_writes)
+      fail_test($sformatf("%0d reads before, %0d refused", served, refused));
+    $display("APB: %0d reads before reset, %0d accesses refused during it (%0d writes)", served,
+             refused, refused_writes);
+
+    // release, then poll from the first pclk cycle on
+    plans.delete();
+    packets_checked = 0;
+    env.scoreboard.packets.delete();
+    env.core_reset_release();
+    rise_time = $time;
+    cleared   = 1'b0;
+    polls     = 0;
+    @(negedge env.vif.pclk);
+    while (polls < 40) begin
+      env.apb.transfer(1'b0, 12'(nrc_off_ctrl()), '0, 4'h0, data, err, 1'b1);
+      polls++;
+      if (!err) begin
+        if (data !== env.model.reg_read(nrc_off_ctrl())) fail_test("wrong CTRL after reset");
+        if (!cleared) begin
+          first_good = polls;
+          if (($time - rise_time) > 24 * 7300ps) fail_test("first good access came too late");
+        end
+        cleared = 1'b1;
+      end else begin
+        if (cleared) fail_test("PSLVERR after an access had already succeeded");
+        if (data !== '0) fail_test("refused access gave PRDATA other than zero");
+      end
+      if (cleared && polls >= first_good + 3) break;
+      @(negedge env.vif.pclk);
+    end
+    if (!cleared) fail_test("no APB access succeeded after reset");
+    $display("APB: poll %0d of %0d after the release was the first to succeed", first_good, polls);
+
+    // refused writes left no trace, and a clean sector passes
+    check_all_registers("after reset");
+    env.wait_quiet();
+    sector_bits = 4096;
+    program_datapath();
+    program_zone(0);
+    void'(good_sector());
+    finish_plans();
+  endtask
+
+endclass
+
+// =============================================================================
+// Sync window edges and tolerance
+// =============================================================================
+class nrc_test_sync_window extends nrc_test_base;
+
+  // First mark start (relative to B) that the framer would accept, from the
+  // written bits, or -1 for none
+  function longint first_mark(nrc_sector_plan plan);
+    nrc_sector_writer writer = plan.writer;
+
+    for (longint offset = window_low; offset <= window_high; offset++) begin
+      int distance = 0;
+      for (int i = 0; i < sync_length; i++) begin
+        longint j = offset + i + plan.first_bit - eq_case.delay;
+        bit     d = writer.nrz[j];
+        if (postcoder == 1) d ^= writer.nrz[j-1];
+        if (postcoder == 2) d ^= writer.nrz[j-2];
+        distance += d != sync_pattern[sync_length-1-i];
+      end
+      if (distance <= tolerance) return offset;
+    end
+    return -1;
+  endfunction
+
+  // Write a sector whose mark carries the given number of bit errors, with
+  // fresh data until only the intended mark (or none) is acceptable.
+  task run_case(string what, int errors, bit expect_found);
+    nrc_sector_plan plan;
+    longint         found;
+    int             tries = 0;
+
+    env.wait_quiet();
+    program_sync();
+    plan = new_plan(expect_found ? ExpectGood : ExpectSyncMiss);
+    forever begin
+      logic [31:0] written = sync_pattern;
+      int          flipped                [$];
+      while (flipped.size() < errors) begin
+        int position = $urandom % sync_length;
+        if (!(position inside {flipped})) flipped.push_back(position);
+      end
+      foreach (flipped[i]) written[flipped[i]] = ~written[flipped[i]];
+      plan.writer              = new();
+      plan.writer.sync_pattern = written;
+      plan.writer.sync_length  = sync_length;
+      plan.writer.pad_bits     = pad_bits;
+      plan.writer.precoder     = postcoder;
+      plan.writer.write_random(sector_bits);
+      found = first_mark(plan);
+      if (expect_found ? (found == plan.mark_offset) : (found < 0)) break;
+      if (++tries > 50) fail_test($sformatf("%s: no sector with the intended mark", what));
+    end
+
+    schedule(plan);
+    finish_plans();
+    $display("%s: mark at B+%0d, window %0d to %0d", what, plan.mark_offset, window_low,
+             window_high);
+  endtask
+
+  virtual task body();
+    longint mark;
+
+    load_case("eq_pr4_d20.txt");
+    env.scoreboard.check_latency = 1'b1;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 2048;
+    program_datapath();
+    program_zone(3);
+    mark = new_plan(ExpectAny).mark_offset;
+
+    window_low = mark;
+    window_high = mark + 40;
+    run_case("mark at the window start", 0, 1'b1);
+
+    window_low  = 96;
+    window_high = mark;
+    run_case("mark at the window end", 0, 1'b1);
+
+    window_high = mark - 1;
+    run_case("mark one past the window", 0, 1'b0);
+
+    window_high = mark + 40;
+    tolerance   = 2;
+    run_case("errors at the tolerance", 2, 1'b1);
+    run_case("one error past the tolerance", 3, 1'b0);
+  endtask
+
+endclass
+
+// =============================================================================
+// Gate ends before the sector is complete
+// =============================================================================
+class nrc_test_read_gate_early extends nrc_test_base;
+
+  function nrc_sector_plan cut_sector(nrc_expect_e expect_kind, longint end_offset,
+                                      bit servo_end = 1'b0);
+    nrc_sector_plan plan = new_plan(expect_kind);
+    plan.writer = new_writer(sector_bits);
+    schedule(plan, end_offset, servo_end);
+    return plan;
+  endfunction
+
+  virtual task body();
+    nrc_packet packets[$];
+    longint    data;
+    longint    mark;
+
+    load_case("eq_pr4_d20.txt");
+    env.scoreboard.check_latency = 1'b1;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    postcoder = 0;
+    sector_bits = 2048;
+    program_datapath();
+    program_zone(0);
+
+    data = new_plan(ExpectAny).data_offset;
+    mark = new_plan(ExpectAny).mark_offset;
+
+    void'(cut_sector(ExpectReadEarly, data + sector_bits / 2));
+    finish_plans();
+    void'(cut_sector(ExpectReadEarly, data + sector_bits + 6));
+    finish_plans();
+    void'(cut_sector(ExpectReadEarly, mark + 4));
+    finish_plans();
+    void'(cut_sector(ExpectServoEarly, data + sector_bits / 3, 1'b1));
+    finish_plans();
+    void'(good_sector());
+    finish_plans();
+
+    packets = env.scoreboard.packets;
+    if (packets[0].data.size() >= sector_bits) fail_test("gate drop in the data cut no bit");
+    if (packets[1].data.size() != sector_bits) fail_test("gate drop in the pad lost data");
+    if (packets[2].beats != 1) fail_test("gate drop before the mark gave several beats");
+    if (packets[3].data.size() >= sector_bits) fail_test("servo rise in the data cut no bit");
+  endtask
+
+endclass
+
+// =============================================================================
+// Selection
+// =============================================================================
+function automatic nrc_test_base create_test(string name);
+  nrc_test_regs_basic             regs_basic;
+  nrc_test_preset_zones           preset_zones;
+  nrc_test_preset_top_rate_8_7    preset_top_rate;
+  nrc_test_backpressure           backpressure;
+  nrc_test_overflow               overflow;
+  nrc_test_tready_low_two_packets tready_low;
+  nrc_test_rst_mid_traffic        rst_mid_traffic;
+  nrc_test_sync_window            sync_window;
+  nrc_test_read_gate_early        read_gate_early;
+  case (name)
+    "regs_basic": begin
+      regs_basic = new();
+      return regs_basic;
+    end
+    "preset_zones": begin
+      preset_zones = new();
+      return preset_zones;
+    end
+    "preset_top_rate_8_7": begin
+      preset_top_rate = new();
+      return preset_top_rate;
+    end
+    "backpressure": begin
+      backpressure = new();
+      return backpressure;
+    end
+    "overflow": begin
+      overflow = new();
+      return overflow;
+    end
+    "tready_low_two_packets": begin
+      tready_low = new();
+      return tready_low;
+    end
+    "rst_mid_traffic": begin
+      rst_mid_traffic = new();
+      return rst_mid_traffic;
+    end
+    "sync_window": begin
+      sync_window = new();
+      return sync_window;
+    end
+    "read_gate_early": begin
+      read_gate_early = new();
+      return read_gate_early;
+    end
+    default: return null;
+  endcase
+endfunction
+
+task automatic run_test(virtual nrc_tb_if vif);
+  nrc_test_base test;
+  longint unsigned limit;
+  if (!$value$plusargs("test=%s", test_name)) fail_test("no +test given");
+  nrc_tb_begin(test_name);
+  if ($value$plusargs("max_cycles=%d", limit)) watchdog_cycles = limit;
+  test = create_test(test_name);
+  if (test == null) fail_test("unknown test");
+  test.run(vif);
+endtask

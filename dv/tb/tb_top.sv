@@ -1,0 +1,186 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of nrc_top
+// =============================================================================
+
+module tb_top;
+
+  import nrc_tb_pkg::*;
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+  localparam time ClkHalf = 1250ps;  // 400 MHz
+  localparam time PclkHalf = 3650ps;  // 137 MHz, unrelated to clk
+
+  logic clk;
+  logic pclk;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalf) clk = ~clk;
+  end
+
+  initial begin
+    pclk = 1'b0;
+    #(1130ps);
+    forever #(PclkHalf) pclk = ~pclk;
+  end
+
+  nrc_tb_if tb_if (
+      .clk (clk),
+      .pclk(pclk)
+  );
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  nrc_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (tb_if.rst_n),
+      .pclk_i         (pclk),
+      .preset_ni      (tb_if.preset_n),
+      .adc_data_i     (tb_if.adc_data),
+      .vga_code_o     (tb_if.vga_code),
+      .read_gate_i    (tb_if.read_gate),
+      .servo_gate_i   (tb_if.servo_gate),
+      .m_axis_tvalid_o(tb_if.tvalid),
+      .m_axis_tready_i(tb_if.tready),
+      .m_axis_tdata_o (tb_if.tdata),
+      .m_axis_tkeep_o (tb_if.tkeep),
+      .m_axis_tlast_o (tb_if.tlast),
+      .m_axis_tuser_o (tb_if.tuser),
+      .servo_tvalid_o (tb_if.servo_tvalid),
+      .servo_tready_i (tb_if.servo_tready),
+      .servo_tdata_o  (tb_if.servo_tdata),
+      .apb_psel_i     (tb_if.psel),
+      .apb_penable_i  (tb_if.penable),
+      .apb_pwrite_i   (tb_if.pwrite),
+      .apb_paddr_i    (tb_if.paddr),
+      .apb_pwdata_i   (tb_if.pwdata),
+      .apb_pstrb_i    (tb_if.pstrb),
+      .apb_pprot_i    (tb_if.pprot),
+      .apb_prdata_o   (tb_if.prdata),
+      .apb_pready_o   (tb_if.pready),
+      .apb_pslverr_o  (tb_if.pslverr),
+      .irq_o          (tb_if.irq)
+  );
+
+  // ===========================================================================
+  // Data stream protocol
+  // ===========================================================================
+  logic        tvalid;
+  logic        tready;
+  logic [ 7:0] tkeep;
+  logic        tlast;
+  logic [ 4:0] tuser;
+  logic [77:0] beat;
+  logic [48:0] request;
+  logic        in_access;
+  logic        stalled;
+
+  assign tvalid    = tb_if.tvalid;
+  assign tready    = tb_if.tready;
+  assign tkeep     = tb_if.tkeep;
+  assign tlast     = tb_if.tlast;
+  assign tuser     = tb_if.tuser;
+  assign beat      = {tb_if.tdata, tkeep, tlast, tuser};
+  assign request   = {tb_if.paddr, tb_if.pwrite, tb_if.pwdata, tb_if.pstrb};
+  assign in_access = tb_if.psel && tb_if.penable;
+  assign stalled   = in_access && !tb_if.pready;
+
+  // Checks start one edge into the first reset. A flop whose reset input is
+  // already low at time zero sees no edge and takes its reset value only at
+  // the first clock edge.
+  logic reset_applied = 1'b0;
+  logic stream_off;
+  logic bus_off;
+
+  always @(posedge clk) if (!tb_if.rst_n) reset_applied <= 1'b1;
+
+  assign stream_off = !reset_applied || !tb_if.rst_n;
+  assign bus_off    = !reset_applied || !tb_if.preset_n;
+
+  AxisValidHeld_A :
+  assert property (@(posedge clk) disable iff (stream_off) tvalid && !tready |=> tvalid)
+  else fail_test("TVALID dropped before TREADY");
+
+  AxisPayloadHeld_A :
+  assert property (@(posedge clk) disable iff (stream_off) tvalid && !tready |=> $stable(beat))
+  else fail_test("beat changed while TREADY was low");
+
+  AxisKeepPrefix_A :
+  assert property (@(posedge clk) disable iff (stream_off)
+      tvalid |-> ((tkeep & (tkeep + 8'd1)) == 8'd0))
+  else fail_test($sformatf("TKEEP 0x%02x is not a prefix", tkeep));
+
+  AxisKeepFull_A :
+  assert property (@(posedge clk) disable iff (stream_off) tvalid && !tlast |-> tkeep == 8'hFF)
+  else fail_test($sformatf("TKEEP 0x%02x on a beat other than the last", tkeep));
+
+  AxisBadOnLast_A :
+  assert property (@(posedge clk) disable iff (stream_off) tvalid && tuser[1] |-> tlast)
+  else fail_test("BAD set on a beat other than the last");
+
+  AxisCauseOnBad_A :
+  assert property (@(posedge clk) disable iff (stream_off)
+      tvalid && !tuser[1] |-> tuser[4:2] == 3'd0)
+  else fail_test("CAUSE set without BAD");
+
+  AxisCauseKnown_A :
+  assert property (@(posedge clk) disable iff (stream_off) tvalid |-> tuser[4:2] != 3'd7)
+  else fail_test("reserved CAUSE 7 sent");
+
+  // ===========================================================================
+  // Idle outputs and reset
+  // ===========================================================================
+  StreamIdleInReset_A :
+  assert property (@(posedge clk) reset_applied && !tb_if.rst_n |-> !tvalid)
+  else fail_test("TVALID high during reset");
+
+  VgaCodeInReset_A :
+  assert property (@(posedge clk) reset_applied && !tb_if.rst_n |-> tb_if.vga_code == 8'd128)
+  else fail_test($sformatf("vga_code_o is %0d during reset", tb_if.vga_code));
+
+  ServoIdle_A :
+  assert property (@(posedge clk) disable iff (!reset_applied) !tb_if.servo_tvalid)
+  else fail_test("servo_tvalid_o is high");
+
+  IrqIdle_A :
+  assert property (@(posedge pclk) disable iff (!reset_applied) !tb_if.irq)
+  else fail_test("irq_o is high");
+
+  // ===========================================================================
+  // APB requester rules, which check the driver itself
+  // ===========================================================================
+  ApbSetupThenAccess_A :
+  assert property (@(posedge pclk) disable iff (bus_off)
+      tb_if.psel && !tb_if.penable |=> tb_if.psel && tb_if.penable)
+  else fail_test("APB setup phase not followed by an access phase");
+
+  ApbAccessHeld_A :
+  assert property (@(posedge pclk) disable iff (bus_off) stalled |=> in_access && $stable(request))
+  else fail_test("APB access changed before PREADY");
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+  longint unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles >= watchdog_cycles)
+      fail_test($sformatf("watchdog expired after %0d cycles", cycles));
+  end
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  initial begin
+    run_test(tb_if);
+  end
+
+  final begin
+    if (!verdict_given) $display("TEST FAILED %s: simulation ended without a verdict", test_name);
+  end
+
+endmodule
