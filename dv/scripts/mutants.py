@@ -56,13 +56,16 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|count|ptr|full|empty|busy|last|sop|start|end|load|armed|hold|req|ack)\w*",
+    r"(\bif\s*\(|\bcase\b|valid|ready|count|state|ptr|full|empty|busy|last|sop|start|"
+    r"end_|armed|hold|req|ack|done|keep|pending|slot|pop|push|emit|load)",
     re.IGNORECASE,
 )
 SKIP = re.compile(
-    r"^\s*(//|`|module|endmodule|input|output|logic|localparam|parameter|typedef|import|"
-    r"begin|end\b|end$|else\s*$|default|assign\s+\w+\s*=\s*\w+\s*;|\)|\(|generate|endgenerate|for\s*\(|genvar)"
+    r"^\s*(//|`|\.|module|endmodule|input|output|logic|localparam|parameter|typedef|import|"
+    r"begin|end\b|end$|else\s*$|default|generate|endgenerate|for\s*\(|genvar)"
+    r"|rst_ni|rst_n\b"
 )
+STATEMENT = re.compile(r"(<=|[^=!<>]=[^=]|\bif\s*\(|\breturn\b|\?)")
 
 
 def rtl_files():
@@ -85,7 +88,8 @@ def candidates():
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 stripped = text.strip()
-                if not stripped or SKIP.match(stripped) or "NRC_" in stripped:
+                if (not stripped or SKIP.search(stripped) or "NRC_" in stripped
+                        or not STATEMENT.search(stripped)):
                     continue
                 if not any(re.search(op[1], stripped) for op in OPERATORS):
                     continue
