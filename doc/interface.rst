@@ -493,6 +493,201 @@ equal.
 The detector emits ``(d_j, z_j)`` in bit-index order. It sustains eight bits
 per word indefinitely and never drops or repeats a bit.
 
+Timing recovery
+===============
+
+*Planned.* This section fixes the closed timing loop, the gain loop and the
+acquisition from the preamble, which the current build does not contain. In
+the current build only preset mode exists.
+
+Slicer and detectors
+--------------------
+
+The slicer decides each equalized sample ``z_j`` to the nearest level of the
+target. The levels ``L_0 < L_1 < ... < L_{K-1}`` are the distinct values of
+``q`` over the 16 patterns of four NRZ bits. The decision ``c_j`` is the level
+``L_i`` with the largest *i* for which *i* = 0 or ``2·z_j >= U·(L_{i-1} +
+L_i)``, so a sample exactly between two levels takes the upper one.
+
+For consecutive bits, in bit-index order across words, the phase and gain
+terms of the timing-synchronization thesis, section 2.9.2, are
+
+.. code-block:: text
+
+   m_j = z_j·c_{j-1} - z_{j-1}·c_j
+   g_j = c_j·(z_j - U·c_j)
+
+``M_w`` and ``G_w`` are the sums of ``m_j`` and ``g_j`` over the bits of word
+*w*. A word is active when its sideband has the read gate high and the servo
+gate low and the acquisition state of that word is Acquire or Track. The
+terms of an inactive word are zero. Note that ``m_j`` is negative on average
+when the sampling instants are late.
+
+Loop filter and NCO step
+------------------------
+
+The selected gain set is the zone's acquisition set in Acquire and its
+tracking set in Track. Each gain is a mantissa ``k`` (8 bits) and an exponent
+``e`` (5 bits). For an active word
+
+.. code-block:: text
+
+   prop_w  = (M_w · kp) >>> ep                       step LSB (2^-22)
+   F_{w+1} = sat_32(F_w + ((M_w · ki) >>> ei))       F LSB (2^-30)
+
+and for an inactive word ``prop_w = 0`` and ``F_{w+1} = F_w``. The integrator
+``F`` is the frequency offset in units of 2^-30 samples per bit. The loop
+delay is nine words: the step of word *v* is
+
+.. code-block:: text
+
+   step_v = clamp(B + (F_{v-8} >>> 8) + prop_{v-9})
+
+where ``B`` is the base step and ``F_{v-8}`` already includes ``M_{v-9}``.
+The NCO state therefore first reflects the phase error of a word at the ninth
+edge after that word's capture edge. While the read gate is low or the servo
+gate is high the NCO flywheels at ``clamp(B + (F >>> 8))``.
+
+Gain loop
+---------
+
+With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
+``A = sat_u16(A - ((G_w · kg) >>> eg))`` for every active word, with ``kg`` and
+``eg`` from AGC_GAIN. The update for word *w* lands at edge *w* + 9 and
+``vga_code_o`` carries the upper byte of ``A`` from edge *w* + 10. In Search
+each window whose magnitude passes the threshold updates ``A = sat_u16(A +
+(((TONE_TARGET - mag) · kt) >>> et))``. A start loads ``A`` from the zone's
+VGA field when the frequency is not held (below).
+
+Preamble correlator
+-------------------
+
+Search correlates the DC-free samples ``xd[n]`` against a reference tone at a
+quarter of the zone's bit rate, in consecutive windows of ``N`` samples
+(``N`` = 16 or 32 from the zone's WIN32 field) that start at lane 0 of the
+start word (sample ``n_s``). The reference phase is ``theta_n = (n - n_s) ·
+TONE_INC mod 2^24`` in UQ0.24 cycles, and its table value is
+
+.. code-block:: text
+
+   k_n = theta_n[23:16]
+   R(k) = floor(127·cos(2·pi·k/256) + 0.5)
+   Z_m = sum over window m of  xd[n]·R(k_n)  -  i·xd[n]·R((k_n - 64) mod 256)
+
+A pipelined CORDIC gives the magnitude ``mag_m`` and the angle ``psi_m``
+(UQ0.16 cycles) of ``Z_m`` (section `CORDIC`_). A window hits when ``mag_m >=
+PRE_THRESH`` of the zone. The preamble is found at the end of the first
+window that completes ``W`` consecutive hits, with ``W`` the zone's
+WIN_COUNT (2 to 6). If ``PRE_TIMEOUT`` windows pass without it, the attempt
+ends with cause NO_PREAMBLE at the bit index of the word after the last
+window, and the machine waits for the read gate to fall.
+
+Load
+----
+
+The fit takes the last ``W`` windows, ``m = 0`` to ``W - 1`` in order.
+
+.. code-block:: text
+
+   d_m   = sext_16(psi_m - psi_0)
+   S1    = sum d_m
+   S2    = sum (2m - W + 1)·d_m
+   sigma = (S2 · RW) >>> 16         slope, 2^-16 cycles per window
+   mean  = (S1 · VW) >>> 16
+   psi_L = psi_0 + mean + ((sigma · (n_L - n_c)) >>> log2(N))    mod 2^16
+
+with ``RW = floor(2^16·6/(W·(W²-1)) + 0.5)`` and ``VW = floor(2^16/W +
+0.5)``. ``n_c`` is the sample at the centre of the fit, the first sample of
+window ``m = 0`` plus ``N·W/2``, and ``n_L = 8·w_L`` is lane 0 of the load
+word ``w_L``. The load word is nine words after the word that holds the last
+sample of the last window.
+
+A start on word *w* sets ``B`` and, when the frequency is not held, clears
+``F``, and the step of word *w* + 1 onward uses them. A load on word ``w_L``
+uses ``P_{w_L}`` and ``S`` below for that word, and ``F`` includes ``dF`` from
+word ``w_L`` + 1 onward.
+
+The frequency is loaded when it is not held. With ``S_z`` the clamped zone
+step, the start sets ``B = S_z`` and ``F = 0``, and the load adds
+
+.. code-block:: text
+
+   dF = -((((S_z · S_z) >> 20) · sigma) >>> (8 + log2(N)))
+
+to ``F``. With a held frequency ``B`` and ``F`` are kept. The new step is
+``S = clamp(B + (F >>> 8))``.
+
+The phase is always loaded. The required tone phase at a sampling instant is
+
+.. code-block:: text
+
+   phi_req = angle(Ht) - angle(He) - 0x2000 + PHASE_ADJ      mod 2^16
+   Ht = (f0 - f2) - i·(f1 - f3)
+   He = (g0 - g2 + g4 - g6 + g8) - i·(g1 - g3 + g5 - g7 + g9)
+
+with both angles from the CORDIC, computed from the target and taps in use
+at the start. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
+``theta_L`` is the reference phase at ``n_L``, and ``rho = (4·D) mod 2^16``
+(UQ0.16 of a bit), the load word uses
+
+.. code-block:: text
+
+   P_{w_L} = (rho · S) >> 16
+
+so a preamble at exactly half a bit loads ``P = S/2``, one defined outcome.
+The machine then stays in Acquire for ACQ_BITS bits, counted from the first
+bit of the load word, and moves to Track.
+
+CORDIC
+------
+
+The vectoring CORDIC starts from ``(x, y)``, rotates by half a turn when
+``x < 0`` (``x, y = -x, -y``, angle ``0x8000``), and then for *i* = 0 to 15
+
+.. code-block:: text
+
+   if y >= 0:  x, y, a = x + (y >>> i), y - (x >>> i), a + T(i)
+   else:       x, y, a = x - (y >>> i), y + (x >>> i), a - T(i)
+   T(i) = floor(2^16·atan(2^-i)/(2·pi) + 0.5)
+
+with ``x`` and ``y`` two bits wider than the input, and the angle modulo
+2^16. The magnitude is the final ``x`` (with the CORDIC gain of about
+1.647).
+
+Starts and the held frequency
+-----------------------------
+
+A frequency-valid flag is set when a packet completes without BAD and is
+cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A start
+without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone's step and
+VGA preset, clears ``F`` and loads the measured frequency. A start with the
+flag keeps ``B``, ``F`` and ``A`` and loads the phase only. Every resume after
+a wedge keeps them too.
+
+Loss of lock
+------------
+
+In Track the sum of ``|z_j - U·c_j|`` over consecutive groups of LOCK_WORDS
+active words is compared with LOCK_THRESH. The first group above it declares
+loss of lock at the bit index of the ninth word after the group's last word,
+which is where the sums of that word are complete. A packet whose
+data bits are not all before that index ends BAD with cause LOSS_OF_LOCK,
+after all its data bits.
+
+Split sectors
+-------------
+
+With ``SPLIT_BITS`` > 0 the framer holds the packet open after that many data
+bits. The servo gate must rise after those bits and 16 pad bits, or the
+packet ends with SERVO_EARLY. When the servo gate falls with the read gate
+still high, the machine resumes with Search and a phase-only load, and the
+second mark is searched in ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where
+``B'`` is the index of the first bit of the resume word. The remaining
+``SECTOR_BITS - SPLIT_BITS`` data bits follow the second mark and continue
+the same packet, with data bit *j* in lane *j* mod 8 of beat *j* div 8 across
+the split. The resync preamble must be at least 128 bits long, so that its
+load lands before the second mark in every zone.
+
 Sequencer
 =========
 
@@ -514,26 +709,6 @@ end counts as a read-gate fall. Its end index ``F`` is the bit
 index of the first bit produced by that word. The start and end are passed
 to the framer through an in-order event queue that holds at least four
 events, and the framer judges both by bit index when those bits reach it.
-
-Acquisition rules
------------------
-
-*Planned.* The acquisition states Search, Load, Acquire and Track of the
-timing loop, frequency and phase load from the preamble, split sectors at
-``SPLIT_BITS`` and loss of lock. The following rules are fixed already.
-
-* The correlation window length (16 or 32 samples) and the window count (2
-  to 6) are fields of each zone. The NCO load must take effect before
-  preamble bit 120 in every zone when the read gate rises at the start of
-  the preamble, and the edges from the last window to the load will be
-  stated here.
-* The resync preamble of a split sector must be at least 128 bits long, so
-  that its phase load lands before the second sync mark in every zone.
-* A frequency-valid flag is set when a packet completes without BAD and is
-  cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
-  start without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone
-  step, clears the frequency integrator and adds the measured slope. A start
-  with the flag keeps the held frequency and loads the phase only.
 
 Sync mark
 ---------
@@ -654,6 +829,31 @@ is given in the following table. Access types are RW (read and write) and RO
      - SPLIT_BITS
      - RW
      - [19:0] data bits before a wedge, zero for none (*Planned*)
+   * - 0x028
+     - ACQ_BITS
+     - RW
+     - [15:0] bits in Acquire after the load
+   * - 0x02C
+     - PRE_TIMEOUT
+     - RW
+     - [7:0] correlation windows before NO_PREAMBLE
+   * - 0x030
+     - AGC_GAIN
+     - RW
+     - [7:0] KG, [12:8] EG, decision-directed gain; [23:16] KT, [28:24] ET,
+       tone gain in Search
+   * - 0x034
+     - LOCK_WORDS
+     - RW
+     - [7:0] words per loss-of-lock group
+   * - 0x038
+     - LOCK_THRESH
+     - RW
+     - [23:0] loss-of-lock threshold
+   * - 0x03C
+     - PHASE_ADJ
+     - RW
+     - [15:0] added to the required tone phase, UQ0.16 cycles
    * - 0x040 + 4i
      - EQ_TAPi
      - RW
@@ -662,7 +862,9 @@ is given in the following table. Access types are RW (read and write) and RO
      - STATUS
      - RO
      - [0] ATTEMPT, an attempt is open at the NCO. [1] PACKET, the framer is
-       inside a packet. [2] HOLD, an overflow end beat is waiting
+       inside a packet. [2] HOLD, an overflow end beat is waiting.
+       [6:4] ACQ_STATE (0 Idle, 1 Preset, 2 Search, 3 Load, 4 Acquire,
+       5 Track, 6 Wedge). [7] FREQ_VALID
    * - 0x084
      - NCO_STEP
      - RO
@@ -671,6 +873,10 @@ is given in the following table. Access types are RW (read and write) and RO
      - VGA_DC
      - RO
      - [7:0] VGA code, [31:16] DC estimate (S5.10)
+   * - 0x08C
+     - FREQ_INT
+     - RO
+     - [31:0] frequency integrator ``F``, S1.30
    * - 0x090
      - PACKETS
      - RO
@@ -679,14 +885,43 @@ is given in the following table. Access types are RW (read and write) and RO
      - BAD_PACKETS
      - RO
      - [31:0] packets with BAD set, wrapping
-   * - 0x100 + 16z
+   * - 0x098
+     - LOAD_PHASE
+     - RO
+     - [23:0] phase ``P`` of the last load, UQ2.22
+   * - 0x09C
+     - LOAD_MAG
+     - RO
+     - [23:0] magnitude of the last window of the last load
+   * - 0x100 + 32z
      - ZONE_STEPz
      - RW
      - [23:0] step of zone z (z = 0 to 15), UQ2.22
-   * - 0x104 + 16z
-     - ZONE_VGAz
+   * - 0x104 + 32z
+     - ZONE_CFGz
      - RW
-     - [7:0] VGA preset of zone z
+     - [7:0] VGA preset, [8] WIN32 (windows of 32 samples, else 16),
+       [14:12] WIN_COUNT (2 to 6)
+   * - 0x108 + 32z
+     - ZONE_TONEz
+     - RW
+     - [23:0] TONE_INC, UQ0.24 cycles per sample
+   * - 0x10C + 32z
+     - ZONE_ACQz
+     - RW
+     - [7:0] KP, [12:8] EP, [23:16] KI, [28:24] EI, acquisition gains
+   * - 0x110 + 32z
+     - ZONE_TRKz
+     - RW
+     - [7:0] KP, [12:8] EP, [23:16] KI, [28:24] EI, tracking gains
+   * - 0x114 + 32z
+     - ZONE_THRESHz
+     - RW
+     - [23:0] PRE_THRESH, window magnitude for a hit
+   * - 0x118 + 32z
+     - ZONE_TARGETz
+     - RW
+     - [23:0] TONE_TARGET, window magnitude at the right gain
 
 The reset values are listed in the following table. Fields not listed reset
 to zero.
@@ -713,8 +948,16 @@ to zero.
      - 32
    * - ZONE_STEPz
      - ``floor(2^27 / (16 + z) + 0.5)``, the step of a 1.6 + 0.1z Gb/s zone
-   * - ZONE_VGAz
-     - 128
+   * - ZONE_CFGz
+     - VGA 128, WIN32 0, WIN_COUNT 3
+   * - ZONE_TONEz
+     - ``floor(2^22·(16 + z)/32 + 0.5)``, a quarter of the zone's bit rate
+   * - ACQ_BITS
+     - 256
+   * - PRE_TIMEOUT
+     - 32
+   * - LOCK_WORDS
+     - 32
 
 A write to a register whose field a unit has latched (SECTOR_BITS,
 SPLIT_BITS, the sync settings, the zone at an attempt start) applies from

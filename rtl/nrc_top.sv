@@ -120,6 +120,18 @@ module nrc_top
   adc_word_t                    adc_word;
   xd_word_t                     xd_word;
   logic signed [DcWidth-1:0]    dc;
+  logic                         vga_load;
+  logic                         gain_err_valid;
+  logic signed [15:0]           gain_err;
+  logic                         loop_gain_valid;
+  logic signed [15:0]           loop_gain_err;
+  logic                         tone_gain_valid;
+  logic signed [15:0]           tone_gain_err;
+
+  // The tone update runs in Search and the decision-directed one in Acquire
+  // and Track, so the two never meet.
+  assign gain_err_valid = loop_gain_valid || tone_gain_valid;
+  assign gain_err       = loop_gain_valid ? loop_gain_err : tone_gain_err;
 
   nrc_frontend u_frontend (
       .clk_i            (clk_i),
@@ -131,8 +143,9 @@ module nrc_top
       .dc_shift_i       (cfg.dc_shift),
       .agc_en_i         (cfg.agc_en),
       .vga_preset_i     (cfg.zone_vga),
-      .gain_err_valid_i (1'b0),
-      .gain_err_i       ('0),
+      .vga_load_i       (vga_load),
+      .gain_err_valid_i (gain_err_valid),
+      .gain_err_i       (gain_err),
       .word_o           (adc_word),
       .xd_word_o        (xd_word),
       .dc_o             (dc),
@@ -145,6 +158,19 @@ module nrc_top
   logic                  nco_load;
   logic [StepWidth-1:0]  nco_load_phase;
   logic [StepWidth-1:0]  nco_load_step;
+  loop_state_e           nco_loop;
+  logic [StepWidth-1:0]  loop_step;
+  logic [StepWidth-1:0]  base_step;
+  logic signed [FreqWidth-1:0] loop_freq;
+  logic                  freq_clear;
+  logic                  freq_add_valid;
+  logic signed [FreqWidth-1:0] freq_add;
+  logic                  lock_valid;
+  logic [LockDetWidth-1:0] lock_err;
+  acq_state_e            acq_state;
+  logic                  freq_valid;
+  logic [StepWidth-1:0]  load_phase;
+  logic [MagWidth-1:0]   load_mag;
   nco_word_t             nco_word;
   bit_index_t            nco_bit_count;
   logic [StepWidth-1:0]  nco_step;
@@ -158,27 +184,47 @@ module nrc_top
   logic                  attempt;
 
   nrc_acq u_acq (
-      .clk_i          (clk_i),
-      .rst_ni         (core_rst_n),
-      .sb_i           (adc_word.sb),
-      .bit_count_i    (nco_bit_count),
-      .cfg_i          (cfg),
-      .event_count_i  (event_count),
-      .event_push_o   (event_push),
-      .event_o        (event_in),
-      .nco_load_o     (nco_load),
-      .nco_phase_o    (nco_load_phase),
-      .nco_step_o     (nco_load_step),
-      .attempt_o      (attempt)
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .sb_i             (adc_word.sb),
+      .xd_word_i        (xd_word),
+      .bit_count_i      (nco_bit_count),
+      .cfg_i            (cfg),
+      .event_count_i    (event_count),
+      .event_push_o     (event_push),
+      .event_o          (event_in),
+      .loop_o           (nco_loop),
+      .nco_load_o       (nco_load),
+      .nco_phase_o      (nco_load_phase),
+      .nco_step_o       (nco_load_step),
+      .freq_i           (loop_freq),
+      .base_step_o      (base_step),
+      .freq_clear_o     (freq_clear),
+      .freq_add_valid_o (freq_add_valid),
+      .freq_add_o       (freq_add),
+      .vga_load_o       (vga_load),
+      .tone_err_valid_o (tone_gain_valid),
+      .tone_err_o       (tone_gain_err),
+      .lock_valid_i     (lock_valid),
+      .lock_err_i       (lock_err),
+      .packet_done_i    (packet_done),
+      .packet_bad_i     (packet_bad),
+      .attempt_o        (attempt),
+      .state_o          (acq_state),
+      .freq_valid_o     (freq_valid),
+      .load_phase_o     (load_phase),
+      .load_mag_o       (load_mag)
   );
 
   nrc_nco u_nco (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .sb_i         (adc_word.sb),
+      .loop_i       (nco_loop),
       .load_i       (nco_load),
       .load_phase_i (nco_load_phase),
       .load_step_i  (nco_load_step),
+      .step_i       (loop_step),
       .nco_o        (nco_word),
       .bit_count_o  (nco_bit_count),
       .step_o       (nco_step)
@@ -222,6 +268,27 @@ module nrc_top
       .ip_i   (ip_word),
       .taps_i (cfg.eq_tap),
       .eq_o   (eq_word)
+  );
+
+  nrc_timing_loop u_timing_loop (
+      .clk_i              (clk_i),
+      .rst_ni             (core_rst_n),
+      .eq_i               (eq_word),
+      .target_i           (cfg.target),
+      .acq_gain_i         (cfg.zone_acq_gain),
+      .trk_gain_i         (cfg.zone_trk_gain),
+      .agc_gain_i         (cfg.agc_gain),
+      .agc_en_i           (cfg.agc_en),
+      .base_step_i        (base_step),
+      .freq_clear_i       (freq_clear),
+      .freq_add_valid_i   (freq_add_valid),
+      .freq_add_i         (freq_add),
+      .step_o             (loop_step),
+      .freq_o             (loop_freq),
+      .gain_err_valid_o   (loop_gain_valid),
+      .gain_err_o         (loop_gain_err),
+      .lock_valid_o       (lock_valid),
+      .lock_err_o         (lock_err)
   );
 
   nrc_compactor #(
@@ -306,6 +373,11 @@ module nrc_top
     status.dc          = dc;
     status.packet_done = packet_done;
     status.packet_bad  = packet_bad;
+    status.acq_state   = acq_state;
+    status.freq_valid  = freq_valid;
+    status.freq        = loop_freq;
+    status.load_phase  = load_phase;
+    status.load_mag    = load_mag;
   end
 
   // ===========================================================================
@@ -316,5 +388,6 @@ module nrc_top
   assign irq_o          = 1'b0;
 
   `NRC_ASSERT(EventQueueNoOverflow_A, !(event_push && event_full))
+  `NRC_ASSERT(OneGainSource_A, !(loop_gain_valid && tone_gain_valid))
 
 endmodule

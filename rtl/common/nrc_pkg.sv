@@ -31,6 +31,14 @@ package nrc_pkg;
   localparam int unsigned ZoneWidth  = 4;
   localparam int unsigned CountWidth = 4;    // 0..8 lanes
 
+  localparam int unsigned FreqWidth  = 32;   // S1.30 frequency integrator
+  localparam int unsigned AngleWidth = 16;   // UQ0.16 cycles
+  localparam int unsigned ToneWidth  = 24;   // UQ0.24 cycles per sample
+  localparam int unsigned MagWidth   = 24;
+  localparam int unsigned PhaseDetWidth = 15;  // word sum of phase terms
+  localparam int unsigned GainDetWidth  = 15;  // word sum of gain terms
+  localparam int unsigned LockDetWidth  = 11;  // word sum of slicer error magnitudes
+
   localparam logic [StepWidth-1:0] StepMin = 24'h40_0000;  // 1.0 sample per bit
   localparam logic [StepWidth-1:0] StepMax = 24'h90_0000;  // 2.25 samples per bit
 
@@ -45,9 +53,18 @@ package nrc_pkg;
   typedef logic [CountWidth-1:0] lane_count_t;
   typedef logic [IndexWidth-1:0] bit_index_t;
 
+  // loop state stamped on each word by the NCO
+  typedef enum logic [1:0] {
+    LoopOff     = 2'd0,
+    LoopAcquire = 2'd1,
+    LoopTrack   = 2'd2,
+    LoopRsvd    = 2'd3
+  } loop_state_e;
+
   typedef struct packed {
     logic read_gate;
     logic servo_gate;
+    loop_state_e loop;
   } sideband_t;
 
   // captured ADC word, lane 0 earliest
@@ -168,6 +185,30 @@ package nrc_pkg;
   } beat_t;
 
   // ---------------------------------------------------------------------------
+  // Loop gains: mantissa times 2^-exponent
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0] mant;
+    logic [4:0] exp;
+  } gain_t;
+
+  typedef struct packed {
+    gain_t prop;
+    gain_t integ;
+  } loop_gain_t;
+
+  typedef enum logic [2:0] {
+    AcqIdle    = 3'd0,
+    AcqPreset  = 3'd1,
+    AcqSearch  = 3'd2,
+    AcqLoad    = 3'd3,
+    AcqAcquire = 3'd4,
+    AcqTrack   = 3'd5,
+    AcqWedge   = 3'd6,
+    AcqRsvd    = 3'd7
+  } acq_state_e;
+
+  // ---------------------------------------------------------------------------
   // Configuration from the register file
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -184,6 +225,21 @@ package nrc_pkg;
     // selected zone
     logic [StepWidth-1:0] zone_step;
     logic [VgaWidth-1:0] zone_vga;
+    logic zone_win32;
+    logic [2:0] zone_win_count;
+    logic [ToneWidth-1:0] zone_tone_inc;
+    loop_gain_t zone_acq_gain;
+    loop_gain_t zone_trk_gain;
+    logic [MagWidth-1:0] zone_pre_thresh;
+    logic [MagWidth-1:0] zone_tone_target;
+    // acquisition, gain loop and lock monitor
+    logic [15:0] acq_bits;
+    logic [7:0] pre_timeout;
+    gain_t agc_gain;
+    gain_t tone_gain;
+    logic [7:0] lock_words;
+    logic [23:0] lock_thresh;
+    logic [AngleWidth-1:0] phase_adj;
     // equalizer and target
     tap_t [Taps-1:0] eq_tap;
     target_t target;
@@ -203,6 +259,11 @@ package nrc_pkg;
     logic signed [DcWidth-1:0] dc;
     logic packet_done;               // pulse: one packet handed to the skid buffer
     logic packet_bad;                // pulse with packet_done
+    acq_state_e acq_state;
+    logic freq_valid;
+    logic signed [FreqWidth-1:0] freq;
+    logic [StepWidth-1:0] load_phase;
+    logic [MagWidth-1:0] load_mag;
   } status_t;
 
 endpackage
