@@ -180,6 +180,9 @@ class nrc_model;
     apply_config();
   endfunction
 
+  // STATUS, NCO_STEP, VGA_DC and the packet counters come from the model's own
+  // state, which runs ahead of the RTL pipeline. Compare them only once the
+  // pipeline has drained.
   function logic [31:0] reg_read(int unsigned addr);
     int unsigned a = addr & 'hFFC;
     if (write_mask(a) != 0) return regs[a];
@@ -259,11 +262,11 @@ class nrc_model;
     end
 
     // attempt end, then start
-    // An end word with both gates in their end state counts as a servo-gate
-    // rise, because the servo gate is the more specific cause.
+    // An end word with both gates in their end state counts as a read-gate
+    // fall.
     if (open && (!read_gate || servo_gate)) begin
       attempts[$].stop = bits_produced;
-      attempts[$].servo_end = servo_gate;
+      attempts[$].servo_end = servo_gate && read_gate;
       open = 0;
     end
     if (!read_gate) armed = 1;

@@ -612,6 +612,7 @@ module tb_model;
     int          zero_run;
     int          read_bits;
     int          servo_bit;
+    bit          servo_at_end;
     int          intent;
     bit          intent_bad;
     int          write_addr;
@@ -749,7 +750,7 @@ module tb_model;
 
     if (open && (!read_gate || servo_gate)) begin
       records[$].stop = bits;
-      records[$].servo_end = servo_gate;
+      records[$].servo_end = servo_gate && read_gate;
       open = 0;
     end
     if (!read_gate) armed = 1;
@@ -814,6 +815,7 @@ module tb_model;
       for (int w = 0; w < read_words; w++) begin
         drive_word(1, servo_word >= 0 && w >= servo_word, p);
       end
+      if (plan.servo_at_end) drive_word(0, 1, p);
     end
     repeat (200) drive_word(0, 0, -1);
   endtask
@@ -939,6 +941,7 @@ module tb_model;
     plan.zero_run = 0;
     plan.read_bits = read_bits;
     plan.servo_bit = -1;
+    plan.servo_at_end = 0;
     plan.intent = intent;
     plan.intent_bad = intent_bad;
     plan.write_addr = -1;
@@ -1019,6 +1022,11 @@ module tb_model;
     plans.push_back(plan);
     plan = plan_of(60, 7, 1, 144 + 600 + 40, 0, 0);
     plan.servo_lead = 3;
+    plans.push_back(plan);
+
+    // read gate falls as the servo gate rises, taken as a read-gate fall
+    plan = plan_of(60, 0, 1, 144 + 300, 3, 1);
+    plan.servo_at_end = 1;
     plans.push_back(plan);
     drive_plans();
     compare_beats("EPR4");

@@ -4,6 +4,7 @@
 
 package nrc_tb_pkg;
 
+  import nrc_pkg::Lanes;
   import nrc_model_pkg::*;
   import nrc_channel_pkg::*;
 

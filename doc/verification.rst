@@ -1,0 +1,117 @@
+..
+   =============================================================================
+   verification.rst : testbenches, test plan and mutants
+   =============================================================================
+
+############
+Verification
+############
+
+.. sectnum::
+
+Testbenches
+===========
+
+Every expected value comes from the transaction-level reference model in
+``dv/model`` or from an independent implementation. The model was written
+from the interface specification alone, and its authors did not read the RTL.
+The testbenches are class-based SystemVerilog run in Verilator with
+assertions on. Each takes ``+test=NAME`` and ``+seed=N`` and ends with one
+line, ``TEST PASSED NAME`` or ``TEST FAILED NAME: reason``. A cycle watchdog
+fails a test that hangs. The benches are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Bench
+     - Device under test
+     - Checks
+   * - ``tb_top``
+     - ``nrc_top``
+     - Every beat against the model, every data bit against the written
+       sector, every bit's latency, AXI4-Stream and APB protocol
+   * - ``tb_det``
+     - ``nrc_det``
+     - Every output bit and sample against the model's detector, error
+       rate against an independent full-length Viterbi
+   * - ``tb_interp``
+     - ``nrc_interp`` and ``nrc_compactor``
+     - Every interpolated sample against the model, dense words in order
+       with none lost or repeated
+   * - ``tb_channel``
+     - Channel and AFE classes
+     - Pulse peak, noise level, VGA delay, low-pass, sector format,
+       transition shift
+   * - ``tb_model``
+     - Reference model alone
+     - Coefficient table, noiseless detection, preset-phase sectors
+
+The channel classes write NRZ sectors through the precoder and form the read
+signal from Lorentzian transitions with white noise, jitter and the
+nonlinear transition shift of the timing-synchronization thesis, section
+5.3.7. The AFE model applies the VGA code four words late, an optional
+first-order low-pass, and 6-bit quantization. Equalizer taps for the tests
+are designed by ``dv/scripts/eq_taps.py`` and kept in ``dv/tests/cases``.
+
+Register writes in the top-level tests are made while the input is quiet and
+the pipeline has drained, and the model applies them when the APB access
+completes. Random initial state of non-reset flops is exercised by running
+tests with ``+verilator+rand+reset+2``.
+
+Test plan
+=========
+
+The tests that exist are listed in ``dv/tests/tests.txt`` and run by
+``make test``. The following table maps the requirements to them. Rows marked
+*not yet built* belong to units that are not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requirement
+     - Test
+   * - Sectors in every zone, bits exact, latency on every bit
+     - ``tb_top preset_zones`` (preset phase); constrained-random acquisition
+       over zones, offsets and phases *not yet built*
+   * - Eight outputs in one word and seven in the next
+     - ``tb_top preset_top_rate_8_7``, ``tb_interp eight_seven``
+   * - Noiseless target-shaped input detected exactly
+     - ``tb_det noiseless_pr4``, ``tb_det noiseless_epr4``,
+       ``tb_det zero_runs``
+   * - Detector against a full-length Viterbi
+     - ``tb_det noisy_vs_viterbi``
+   * - Eight bits a word sustained
+     - ``tb_det full_rate``
+   * - Bit conservation through the compactor
+     - ``make formal`` at two lanes, ``tb_interp long_runs``
+   * - Backpressure, overflow, TREADY low across packets
+     - ``tb_top backpressure``, ``tb_top overflow``,
+       ``tb_top tready_low_two_packets``
+   * - Sync mark at the window edges and one error past tolerance
+     - ``tb_top sync_window``
+   * - Read gate dropped early
+     - ``tb_top read_gate_early``
+   * - Reset in mid-traffic, access in the first cycle after it
+     - ``tb_top rst_mid_traffic``
+   * - Register reset values, access types, errors
+     - ``tb_top regs_basic``
+   * - Preamble phase at exactly half a bit, read gate dropped and raised in
+       acquisition, split sectors, two sectors at 0.4 %, loss of lock
+     - *not yet built*
+   * - BER against a floating-point reference, servo phase spread, bank swap
+     - *not yet built*
+
+Mutants
+=======
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each row is
+one RTL line with a one-line fault, drawn once with ``shuf`` by
+``dv/scripts/mutants.py``, half on control lines and half on datapath lines,
+with its fault taken from a fixed operator list. ``make mutants`` applies each
+row to a copy of the tree, builds the row's bench and runs its test, and the
+mutant is killed when the test fails, its assertions fire or its watchdog
+expires. A build error or a wall-clock time-out is not a kill. The units whose
+own tests pass are listed in ``dv/mutants/enabled.txt``, and only their rows
+run.
