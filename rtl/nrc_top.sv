@@ -171,6 +171,8 @@ module nrc_top
   logic                  freq_valid;
   logic [StepWidth-1:0]  load_phase;
   logic [MagWidth-1:0]   load_mag;
+  logic                  packet_done;
+  logic                  packet_bad;
   nco_word_t             nco_word;
   bit_index_t            nco_bit_count;
   logic [StepWidth-1:0]  nco_step;
@@ -326,8 +328,6 @@ module nrc_top
   logic   beat_valid;
   beat_t  beat;
   logic   packet;
-  logic   packet_done;
-  logic   packet_bad;
   logic   hold;
 
   nrc_framer u_framer (
