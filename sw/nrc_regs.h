@@ -20,14 +20,28 @@
 #define NRC_SYNC_WIN          0x01Cu
 #define NRC_SECTOR_BITS       0x020u
 #define NRC_SPLIT_BITS        0x024u
+#define NRC_ACQ_BITS          0x028u
+#define NRC_PRE_TIMEOUT       0x02Cu
+#define NRC_AGC_GAIN          0x030u
+#define NRC_LOCK_WORDS        0x034u
+#define NRC_LOCK_THRESH       0x038u
+#define NRC_PHASE_ADJ         0x03Cu
 #define NRC_EQ_TAP(i)         (0x040u + 4u * (unsigned)(i))
 #define NRC_STATUS            0x080u
 #define NRC_NCO_STEP          0x084u
 #define NRC_VGA_DC            0x088u
+#define NRC_FREQ_INT          0x08Cu
 #define NRC_PACKETS           0x090u
 #define NRC_BAD_PACKETS       0x094u
-#define NRC_ZONE_STEP(z)      (0x100u + 16u * (unsigned)(z))
-#define NRC_ZONE_VGA(z)       (0x104u + 16u * (unsigned)(z))
+#define NRC_LOAD_PHASE        0x098u
+#define NRC_LOAD_MAG          0x09Cu
+#define NRC_ZONE_STEP(z)      (0x100u + 32u * (unsigned)(z))
+#define NRC_ZONE_CFG(z)       (0x104u + 32u * (unsigned)(z))
+#define NRC_ZONE_TONE(z)      (0x108u + 32u * (unsigned)(z))
+#define NRC_ZONE_ACQ(z)       (0x10Cu + 32u * (unsigned)(z))
+#define NRC_ZONE_TRK(z)       (0x110u + 32u * (unsigned)(z))
+#define NRC_ZONE_THRESH(z)    (0x114u + 32u * (unsigned)(z))
+#define NRC_ZONE_TARGET(z)    (0x118u + 32u * (unsigned)(z))
 
 #define NRC_EQ_TAP_COUNT      10u
 #define NRC_ZONE_COUNT        16u
@@ -96,6 +110,34 @@
 #define NRC_SPLIT_BITS_VALUE_SHIFT          0u
 #define NRC_SPLIT_BITS_VALUE_MASK           0x000FFFFFu
 
+/* ACQ_BITS */
+#define NRC_ACQ_BITS_VALUE_SHIFT            0u
+#define NRC_ACQ_BITS_VALUE_MASK             0x0000FFFFu
+
+/* PRE_TIMEOUT, correlation windows */
+#define NRC_PRE_TIMEOUT_VALUE_SHIFT         0u
+#define NRC_PRE_TIMEOUT_VALUE_MASK          0x000000FFu
+
+/* AGC_GAIN, decision-directed gain KG, EG and tone gain KT, ET */
+#define NRC_AGC_GAIN_KG_SHIFT               0u
+#define NRC_AGC_GAIN_KG_MASK                0x000000FFu
+#define NRC_AGC_GAIN_EG_SHIFT               8u
+#define NRC_AGC_GAIN_EG_MASK                0x00001F00u
+#define NRC_AGC_GAIN_KT_SHIFT               16u
+#define NRC_AGC_GAIN_KT_MASK                0x00FF0000u
+#define NRC_AGC_GAIN_ET_SHIFT               24u
+#define NRC_AGC_GAIN_ET_MASK                0x1F000000u
+
+/* LOCK_WORDS and LOCK_THRESH */
+#define NRC_LOCK_WORDS_VALUE_SHIFT          0u
+#define NRC_LOCK_WORDS_VALUE_MASK           0x000000FFu
+#define NRC_LOCK_THRESH_VALUE_SHIFT         0u
+#define NRC_LOCK_THRESH_VALUE_MASK          0x00FFFFFFu
+
+/* PHASE_ADJ, UQ0.16 cycles */
+#define NRC_PHASE_ADJ_VALUE_SHIFT           0u
+#define NRC_PHASE_ADJ_VALUE_MASK            0x0000FFFFu
+
 /* EQ_TAPi, S3.6 */
 #define NRC_EQ_TAP_VALUE_SHIFT              0u
 #define NRC_EQ_TAP_VALUE_MASK               0x000003FFu
@@ -107,6 +149,19 @@
 #define NRC_STATUS_PACKET_MASK              0x00000002u
 #define NRC_STATUS_HOLD_SHIFT               2u
 #define NRC_STATUS_HOLD_MASK                0x00000004u
+#define NRC_STATUS_ACQ_STATE_SHIFT          4u
+#define NRC_STATUS_ACQ_STATE_MASK           0x00000070u
+#define NRC_STATUS_FREQ_VALID_SHIFT         7u
+#define NRC_STATUS_FREQ_VALID_MASK          0x00000080u
+
+/* STATUS.ACQ_STATE values */
+#define NRC_ACQ_STATE_IDLE                  0u
+#define NRC_ACQ_STATE_PRESET                1u
+#define NRC_ACQ_STATE_SEARCH                2u
+#define NRC_ACQ_STATE_LOAD                  3u
+#define NRC_ACQ_STATE_ACQUIRE               4u
+#define NRC_ACQ_STATE_TRACK                 5u
+#define NRC_ACQ_STATE_WEDGE                 6u
 
 /* NCO_STEP, UQ2.22 */
 #define NRC_NCO_STEP_VALUE_SHIFT            0u
@@ -118,16 +173,62 @@
 #define NRC_VGA_DC_DC_SHIFT                 16u
 #define NRC_VGA_DC_DC_MASK                  0xFFFF0000u
 
+/* FREQ_INT, frequency integrator S1.30 */
+#define NRC_FREQ_INT_VALUE_SHIFT            0u
+#define NRC_FREQ_INT_VALUE_MASK             0xFFFFFFFFu
+
 /* PACKETS and BAD_PACKETS */
 #define NRC_PACKETS_VALUE_SHIFT             0u
 #define NRC_PACKETS_VALUE_MASK              0xFFFFFFFFu
 #define NRC_BAD_PACKETS_VALUE_SHIFT         0u
 #define NRC_BAD_PACKETS_VALUE_MASK          0xFFFFFFFFu
 
-/* ZONE_STEPz, UQ2.22, and ZONE_VGAz */
+/* LOAD_PHASE, UQ2.22, and LOAD_MAG */
+#define NRC_LOAD_PHASE_VALUE_SHIFT          0u
+#define NRC_LOAD_PHASE_VALUE_MASK           0x00FFFFFFu
+#define NRC_LOAD_MAG_VALUE_SHIFT            0u
+#define NRC_LOAD_MAG_VALUE_MASK             0x00FFFFFFu
+
+/* ZONE_STEPz, UQ2.22 */
 #define NRC_ZONE_STEP_VALUE_SHIFT           0u
 #define NRC_ZONE_STEP_VALUE_MASK            0x00FFFFFFu
-#define NRC_ZONE_VGA_VALUE_SHIFT            0u
-#define NRC_ZONE_VGA_VALUE_MASK             0x000000FFu
+
+/* ZONE_CFGz */
+#define NRC_ZONE_CFG_VGA_SHIFT              0u
+#define NRC_ZONE_CFG_VGA_MASK               0x000000FFu
+#define NRC_ZONE_CFG_WIN32_SHIFT            8u
+#define NRC_ZONE_CFG_WIN32_MASK             0x00000100u
+#define NRC_ZONE_CFG_WIN_COUNT_SHIFT        12u
+#define NRC_ZONE_CFG_WIN_COUNT_MASK         0x00007000u
+
+/* ZONE_TONEz, TONE_INC in UQ0.24 cycles per sample */
+#define NRC_ZONE_TONE_VALUE_SHIFT           0u
+#define NRC_ZONE_TONE_VALUE_MASK            0x00FFFFFFu
+
+/* ZONE_ACQz, acquisition gains */
+#define NRC_ZONE_ACQ_KP_SHIFT               0u
+#define NRC_ZONE_ACQ_KP_MASK                0x000000FFu
+#define NRC_ZONE_ACQ_EP_SHIFT               8u
+#define NRC_ZONE_ACQ_EP_MASK                0x00001F00u
+#define NRC_ZONE_ACQ_KI_SHIFT               16u
+#define NRC_ZONE_ACQ_KI_MASK                0x00FF0000u
+#define NRC_ZONE_ACQ_EI_SHIFT               24u
+#define NRC_ZONE_ACQ_EI_MASK                0x1F000000u
+
+/* ZONE_TRKz, tracking gains */
+#define NRC_ZONE_TRK_KP_SHIFT               0u
+#define NRC_ZONE_TRK_KP_MASK                0x000000FFu
+#define NRC_ZONE_TRK_EP_SHIFT               8u
+#define NRC_ZONE_TRK_EP_MASK                0x00001F00u
+#define NRC_ZONE_TRK_KI_SHIFT               16u
+#define NRC_ZONE_TRK_KI_MASK                0x00FF0000u
+#define NRC_ZONE_TRK_EI_SHIFT               24u
+#define NRC_ZONE_TRK_EI_MASK                0x1F000000u
+
+/* ZONE_THRESHz, PRE_THRESH, and ZONE_TARGETz, TONE_TARGET */
+#define NRC_ZONE_THRESH_VALUE_SHIFT         0u
+#define NRC_ZONE_THRESH_VALUE_MASK          0x00FFFFFFu
+#define NRC_ZONE_TARGET_VALUE_SHIFT         0u
+#define NRC_ZONE_TARGET_VALUE_MASK          0x00FFFFFFu
 
 #endif /* NRC_REGS_H */

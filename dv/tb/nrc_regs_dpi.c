@@ -25,15 +25,34 @@ int nrc_off_sync_ctrl(void)     { return NRC_SYNC_CTRL; }
 int nrc_off_sync_win(void)      { return NRC_SYNC_WIN; }
 int nrc_off_sector_bits(void)   { return NRC_SECTOR_BITS; }
 int nrc_off_split_bits(void)    { return NRC_SPLIT_BITS; }
+int nrc_off_acq_bits(void)      { return NRC_ACQ_BITS; }
+int nrc_off_pre_timeout(void)   { return NRC_PRE_TIMEOUT; }
+int nrc_off_agc_gain(void)      { return NRC_AGC_GAIN; }
+int nrc_off_lock_words(void)    { return NRC_LOCK_WORDS; }
+int nrc_off_lock_thresh(void)   { return NRC_LOCK_THRESH; }
+int nrc_off_phase_adj(void)     { return NRC_PHASE_ADJ; }
 int nrc_off_eq_tap(int i)       { return NRC_EQ_TAP(i); }
 int nrc_off_status(void)        { return NRC_STATUS; }
 int nrc_off_nco_step(void)      { return NRC_NCO_STEP; }
 int nrc_off_vga_dc(void)        { return NRC_VGA_DC; }
+int nrc_off_freq_int(void)      { return NRC_FREQ_INT; }
 int nrc_off_packets(void)       { return NRC_PACKETS; }
 int nrc_off_bad_packets(void)   { return NRC_BAD_PACKETS; }
+int nrc_off_load_phase(void)    { return NRC_LOAD_PHASE; }
+int nrc_off_load_mag(void)      { return NRC_LOAD_MAG; }
 int nrc_off_zone_step(int z)    { return NRC_ZONE_STEP(z); }
-int nrc_off_zone_vga(int z)     { return NRC_ZONE_VGA(z); }
+int nrc_off_zone_cfg(int z)     { return NRC_ZONE_CFG(z); }
+int nrc_off_zone_tone(int z)    { return NRC_ZONE_TONE(z); }
+int nrc_off_zone_acq(int z)     { return NRC_ZONE_ACQ(z); }
+int nrc_off_zone_trk(int z)     { return NRC_ZONE_TRK(z); }
+int nrc_off_zone_thresh(int z)  { return NRC_ZONE_THRESH(z); }
+int nrc_off_zone_target(int z)  { return NRC_ZONE_TARGET(z); }
 int nrc_id_value(void)          { return (int)NRC_ID_VALUE; }
+
+/* The VGA preset is now field VGA of ZONE_CFGz at bit 0. A plain 8-bit write
+ * through this offset also clears WIN32 and sets WIN_COUNT to 0, which is
+ * outside its range of 2 to 6, so it suits preset mode only. */
+int nrc_off_zone_vga(int z)     { return NRC_ZONE_CFG(z); }
 
 /* ---------------------------------------------------------------------------
  * Field shifts
@@ -52,6 +71,21 @@ int nrc_sync_ctrl_length_shift(void)  { return NRC_SYNC_CTRL_LENGTH_SHIFT; }
 int nrc_sync_ctrl_tolerance_shift(void) { return NRC_SYNC_CTRL_TOLERANCE_SHIFT; }
 int nrc_sync_win_lo_shift(void)       { return NRC_SYNC_WIN_LO_SHIFT; }
 int nrc_sync_win_hi_shift(void)       { return NRC_SYNC_WIN_HI_SHIFT; }
+int nrc_ctrl_agc_en_shift(void)       { return NRC_CTRL_AGC_EN_SHIFT; }
+int nrc_ctrl_preset_on_read_shift(void) { return NRC_CTRL_PRESET_ON_READ_SHIFT; }
+int nrc_agc_gain_kg_shift(void)       { return NRC_AGC_GAIN_KG_SHIFT; }
+int nrc_agc_gain_eg_shift(void)       { return NRC_AGC_GAIN_EG_SHIFT; }
+int nrc_agc_gain_kt_shift(void)       { return NRC_AGC_GAIN_KT_SHIFT; }
+int nrc_agc_gain_et_shift(void)       { return NRC_AGC_GAIN_ET_SHIFT; }
+int nrc_status_acq_state_shift(void)  { return NRC_STATUS_ACQ_STATE_SHIFT; }
+int nrc_status_freq_valid_shift(void) { return NRC_STATUS_FREQ_VALID_SHIFT; }
+int nrc_zone_cfg_vga_shift(void)      { return NRC_ZONE_CFG_VGA_SHIFT; }
+int nrc_zone_cfg_win32_shift(void)    { return NRC_ZONE_CFG_WIN32_SHIFT; }
+int nrc_zone_cfg_win_count_shift(void) { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
+int nrc_zone_gain_kp_shift(void)      { return NRC_ZONE_ACQ_KP_SHIFT; }
+int nrc_zone_gain_ep_shift(void)      { return NRC_ZONE_ACQ_EP_SHIFT; }
+int nrc_zone_gain_ki_shift(void)      { return NRC_ZONE_ACQ_KI_SHIFT; }
+int nrc_zone_gain_ei_shift(void)      { return NRC_ZONE_ACQ_EI_SHIFT; }
 
 #ifdef __cplusplus
 }

@@ -40,16 +40,107 @@ module nrc_regfile
   localparam logic [11:0] SyncWinOffset     = 12'h01C;
   localparam logic [11:0] SectorBitsOffset  = 12'h020;
   localparam logic [11:0] SplitBitsOffset   = 12'h024;
+  localparam logic [11:0] AcqBitsOffset     = 12'h028;
+  localparam logic [11:0] PreTimeoutOffset  = 12'h02C;
+  localparam logic [11:0] AgcGainOffset     = 12'h030;
+  localparam logic [11:0] LockWordsOffset   = 12'h034;
+  localparam logic [11:0] LockThreshOffset  = 12'h038;
+  localparam logic [11:0] PhaseAdjOffset    = 12'h03C;
   localparam logic [11:0] EqTapOffset       = 12'h040;
   localparam logic [11:0] StatusOffset      = 12'h080;
   localparam logic [11:0] NcoStepOffset     = 12'h084;
   localparam logic [11:0] VgaDcOffset       = 12'h088;
+  localparam logic [11:0] FreqIntOffset     = 12'h08C;
   localparam logic [11:0] PacketsOffset     = 12'h090;
   localparam logic [11:0] BadPacketsOffset  = 12'h094;
+  localparam logic [11:0] LoadPhaseOffset   = 12'h098;
+  localparam logic [11:0] LoadMagOffset     = 12'h09C;
   localparam logic [11:0] ZoneOffset        = 12'h100;
+  localparam logic [11:0] ZoneEndOffset     = 12'h300;
+
+  // words of a 32-byte zone entry
+  localparam logic [2:0]  ZoneStepWord      = 3'd0;
+  localparam logic [2:0]  ZoneCfgWord       = 3'd1;
+  localparam logic [2:0]  ZoneToneWord      = 3'd2;
+  localparam logic [2:0]  ZoneAcqWord       = 3'd3;
+  localparam logic [2:0]  ZoneTrkWord       = 3'd4;
+  localparam logic [2:0]  ZoneThreshWord    = 3'd5;
+  localparam logic [2:0]  ZoneTargetWord    = 3'd6;
+  localparam logic [2:0]  ZoneUnmappedWord  = 3'd7;
   // verilog_format: on
 
   localparam logic [31:0] IdValue = 32'h4E52_4443;
+
+  // ===========================================================================
+  // Zone entry
+  // ===========================================================================
+  typedef struct packed {
+    logic [StepWidth-1:0] step;
+    logic [VgaWidth-1:0]  vga;
+    logic                 win32;
+    logic [2:0]           win_count;
+    logic [ToneWidth-1:0] tone_inc;
+    loop_gain_t           acq_gain;
+    loop_gain_t           trk_gain;
+    logic [MagWidth-1:0]  pre_thresh;
+    logic [MagWidth-1:0]  tone_target;
+  } zone_t;
+
+  // Two gains share one register, the first in [12:0] and the second in [28:16]
+  function automatic logic [31:0] gain_pair_read(gain_t low, gain_t high);
+    return {3'b000, high.exp, high.mant, 3'b000, low.exp, low.mant};
+  endfunction
+
+  function automatic gain_t gain_write(logic [12:0] field);
+    gain_t gain;
+    gain.mant = field[7:0];
+    gain.exp  = field[12:8];
+    return gain;
+  endfunction
+
+  function automatic logic [31:0] zone_read(zone_t zone, logic [2:0] entry_word);
+    logic [31:0] data = '0;
+    unique case (entry_word)
+      ZoneStepWord:   data[StepWidth-1:0] = zone.step;
+      ZoneCfgWord: begin
+        data[7:0]   = zone.vga;
+        data[8]     = zone.win32;
+        data[14:12] = zone.win_count;
+      end
+      ZoneToneWord:   data[ToneWidth-1:0] = zone.tone_inc;
+      ZoneAcqWord:    data = gain_pair_read(zone.acq_gain.prop, zone.acq_gain.integ);
+      ZoneTrkWord:    data = gain_pair_read(zone.trk_gain.prop, zone.trk_gain.integ);
+      ZoneThreshWord: data[MagWidth-1:0] = zone.pre_thresh;
+      ZoneTargetWord: data[MagWidth-1:0] = zone.tone_target;
+      default:        ;
+    endcase
+    return data;
+  endfunction
+
+  function automatic zone_t zone_write(zone_t zone, logic [2:0] entry_word, logic [28:0] data);
+    zone_t next = zone;
+    unique case (entry_word)
+      ZoneStepWord:   next.step = data[StepWidth-1:0];
+      ZoneCfgWord: begin
+        next.vga       = data[7:0];
+        next.win32     = data[8];
+        next.win_count = data[14:12];
+      end
+      ZoneToneWord:   next.tone_inc = data[ToneWidth-1:0];
+      ZoneAcqWord: begin
+        next.acq_gain.prop  = gain_write(data[12:0]);
+        next.acq_gain.integ = gain_write(data[28:16]);
+      end
+      ZoneTrkWord: begin
+        next.trk_gain.prop  = gain_write(data[12:0]);
+        next.trk_gain.integ = gain_write(data[28:16]);
+      end
+      ZoneThreshWord: next.pre_thresh = data[MagWidth-1:0];
+      ZoneTargetWord: next.tone_target = data[MagWidth-1:0];
+      default:        ;
+    endcase
+    return next;
+  endfunction
 
   // ===========================================================================
   // Reset values
@@ -59,59 +150,92 @@ module nrc_regfile
     return StepWidth'(((1 << 28) + 16 + zone) / (32 + 2 * zone));
   endfunction
 
-  function automatic logic [Zones-1:0][StepWidth-1:0] zone_step_table();
+  // A quarter of the zone's bit rate, 2^22 (16 + z) / 32, needs no rounding
+  function automatic zone_t zone_reset(int unsigned zone);
+    zone_t entry = '0;
+    entry.step      = zone_step_reset(zone);
+    entry.vga       = 8'd128;
+    entry.win_count = 3'd3;
+    entry.tone_inc  = ToneWidth'((16 + zone) << 17);
+    return entry;
+  endfunction
+
+  function automatic zone_t [Zones-1:0] zone_reset_table();
     for (int unsigned z = 0; z < Zones; z++) begin
-      zone_step_table[z] = zone_step_reset(z);
+      zone_reset_table[z] = zone_reset(z);
     end
   endfunction
 
+  // Selected zone copied into the configuration
+  function automatic cfg_t cfg_with_zone(cfg_t cfg, zone_t zone);
+    cfg_t next = cfg;
+    next.zone_step        = zone.step;
+    next.zone_vga         = zone.vga;
+    next.zone_win32       = zone.win32;
+    next.zone_win_count   = zone.win_count;
+    next.zone_tone_inc    = zone.tone_inc;
+    next.zone_acq_gain    = zone.acq_gain;
+    next.zone_trk_gain    = zone.trk_gain;
+    next.zone_pre_thresh  = zone.pre_thresh;
+    next.zone_tone_target = zone.tone_target;
+    return next;
+  endfunction
+
   function automatic cfg_t cfg_reset();
-    cfg_reset                = '0;
-    cfg_reset.postcoder      = PostD2;
-    cfg_reset.dc_shift       = 4'd8;
-    cfg_reset.zone_step      = zone_step_reset(0);
-    cfg_reset.zone_vga       = 8'd128;
-    cfg_reset.eq_tap[3]      = 10'sd32;
-    cfg_reset.target.coef[0] = 3'sd1;
-    cfg_reset.target.coef[2] = -3'sd1;
-    cfg_reset.target.unit    = 5'd16;
-    cfg_reset.sync.length    = 6'd16;
-    cfg_reset.sync.win_lo    = 16'd96;
-    cfg_reset.sync.win_hi    = 16'd256;
-    cfg_reset.sector_bits    = 20'd32768;
+    cfg_t cfg = '0;
+    cfg.postcoder      = PostD2;
+    cfg.dc_shift       = 4'd8;
+    cfg.acq_bits       = 16'd256;
+    cfg.pre_timeout    = 8'd32;
+    cfg.lock_words     = 8'd32;
+    cfg.eq_tap[3]      = 10'sd32;
+    cfg.target.coef[0] = 3'sd1;
+    cfg.target.coef[2] = -3'sd1;
+    cfg.target.unit    = 5'd16;
+    cfg.sync.length    = 6'd16;
+    cfg.sync.win_lo    = 16'd96;
+    cfg.sync.win_hi    = 16'd256;
+    cfg.sector_bits    = 20'd32768;
+    return cfg_with_zone(cfg, zone_reset(0));
   endfunction
 
   localparam cfg_t CfgReset = cfg_reset();
-  localparam logic [Zones-1:0][StepWidth-1:0] ZoneStepReset = zone_step_table();
-  localparam logic [VgaWidth-1:0] ZoneVgaReset = 8'd128;
+  localparam zone_t [Zones-1:0] ZoneReset = zone_reset_table();
 
   // ===========================================================================
   // Storage
   // ===========================================================================
-  cfg_t                                   cfg_q;
-  logic    [    Zones-1:0][StepWidth-1:0] zone_step_q;
-  logic    [    Zones-1:0][ VgaWidth-1:0] zone_vga_q;
-  status_t                                status_q;
-  logic    [         31:0]                packets_q;
-  logic    [         31:0]                bad_packets_q;
+  cfg_t                    cfg_d;
+  cfg_t                    cfg_q;
+  zone_t   [    Zones-1:0] zone_d;
+  zone_t   [    Zones-1:0] zone_q;
+  status_t                 status_q;
+  logic    [         31:0] packets_q;
+  logic    [         31:0] bad_packets_q;
 
   // ===========================================================================
   // Address decode and read
   // ===========================================================================
-  logic    [          9:0]                word;
-  logic                                   tap_hit;
-  logic    [          3:0]                tap_index;
-  logic                                   zone_hit;
-  logic    [ZoneWidth-1:0]                zone_index;
-  logic                                   mapped;
-  logic                                   read_only;
-  logic                                   write_en;
+  logic    [          9:0] word;
+  logic    [          9:0] zone_word;
+  logic                    tap_hit;
+  logic    [          3:0] tap_index;
+  logic                    zone_hit;
+  logic    [ZoneWidth-1:0] zone_index;
+  logic    [          2:0] zone_register;
+  logic                    mapped;
+  logic                    read_only;
+  logic                    write_en;
 
-  assign word       = reg_addr_i[11:2];
-  assign tap_index  = reg_addr_i[5:2];
-  assign tap_hit    = (reg_addr_i[11:6] == EqTapOffset[11:6]) && (tap_index < 4'(Taps));
-  assign zone_index = reg_addr_i[7:4];
-  assign zone_hit   = (reg_addr_i[11:8] == ZoneOffset[11:8]) && !reg_addr_i[3];
+  assign word          = reg_addr_i[11:2];
+  assign tap_index     = reg_addr_i[5:2];
+  assign tap_hit       = (reg_addr_i[11:6] == EqTapOffset[11:6]) && (tap_index < 4'(Taps));
+
+  // Zones span 0x100 to 0x2FF, which is not a power-of-two block
+  assign zone_word     = word - ZoneOffset[11:2];
+  assign zone_index    = zone_word[6:3];
+  assign zone_register = zone_word[2:0];
+  assign zone_hit      = (zone_word[9:7] == 3'd0) && (zone_register != ZoneUnmappedWord);
 
   always_comb begin
     reg_rdata_o = '0;
@@ -121,11 +245,7 @@ module nrc_regfile
     if (tap_hit) begin
       reg_rdata_o[TapWidth-1:0] = cfg_q.eq_tap[tap_index];
     end else if (zone_hit) begin
-      if (!reg_addr_i[2]) begin
-        reg_rdata_o[StepWidth-1:0] = zone_step_q[zone_index];
-      end else begin
-        reg_rdata_o[VgaWidth-1:0] = zone_vga_q[zone_index];
-      end
+      reg_rdata_o = zone_read(zone_q[zone_index], zone_register);
     end else begin
       case (word)
         IdOffset[11:2]: begin
@@ -161,20 +281,32 @@ module nrc_regfile
         end
         SectorBitsOffset[11:2]:  reg_rdata_o[19:0] = cfg_q.sector_bits;
         SplitBitsOffset[11:2]:   reg_rdata_o[19:0] = cfg_q.split_bits;
+        AcqBitsOffset[11:2]:     reg_rdata_o[15:0] = cfg_q.acq_bits;
+        PreTimeoutOffset[11:2]:  reg_rdata_o[7:0] = cfg_q.pre_timeout;
+        AgcGainOffset[11:2]:     reg_rdata_o = gain_pair_read(cfg_q.agc_gain, cfg_q.tone_gain);
+        LockWordsOffset[11:2]:   reg_rdata_o[7:0] = cfg_q.lock_words;
+        LockThreshOffset[11:2]:  reg_rdata_o[23:0] = cfg_q.lock_thresh;
+        PhaseAdjOffset[11:2]:    reg_rdata_o[AngleWidth-1:0] = cfg_q.phase_adj;
         StatusOffset[11:2]: begin
-          reg_rdata_o[0] = status_q.attempt;
-          reg_rdata_o[1] = status_q.packet;
-          reg_rdata_o[2] = status_q.hold;
-          read_only      = 1'b1;
+          reg_rdata_o[0]   = status_q.attempt;
+          reg_rdata_o[1]   = status_q.packet;
+          reg_rdata_o[2]   = status_q.hold;
+          reg_rdata_o[6:4] = status_q.acq_state;
+          reg_rdata_o[7]   = status_q.freq_valid;
+          read_only        = 1'b1;
         end
         NcoStepOffset[11:2]: begin
-          reg_rdata_o[23:0] = status_q.nco_step;
-          read_only         = 1'b1;
+          reg_rdata_o[StepWidth-1:0] = status_q.nco_step;
+          read_only                  = 1'b1;
         end
         VgaDcOffset[11:2]: begin
           reg_rdata_o[7:0]   = status_q.vga_code;
           reg_rdata_o[31:16] = status_q.dc;
           read_only          = 1'b1;
+        end
+        FreqIntOffset[11:2]: begin
+          reg_rdata_o = status_q.freq;
+          read_only   = 1'b1;
         end
         PacketsOffset[11:2]: begin
           reg_rdata_o = packets_q;
@@ -183,6 +315,14 @@ module nrc_regfile
         BadPacketsOffset[11:2]: begin
           reg_rdata_o = bad_packets_q;
           read_only   = 1'b1;
+        end
+        LoadPhaseOffset[11:2]: begin
+          reg_rdata_o[StepWidth-1:0] = status_q.load_phase;
+          read_only                  = 1'b1;
+        end
+        LoadMagOffset[11:2]: begin
+          reg_rdata_o[MagWidth-1:0] = status_q.load_mag;
+          read_only                 = 1'b1;
         end
         default:                 mapped = 1'b0;
       endcase
@@ -195,60 +335,69 @@ module nrc_regfile
   // ===========================================================================
   // Configuration registers
   // ===========================================================================
+  always_comb begin
+    // Selected zone, one cycle behind CTRL.ZONE and the zone table
+    cfg_d  = cfg_with_zone(cfg_q, zone_q[cfg_q.zone]);
+    zone_d = zone_q;
+
+    if (write_en) begin
+      if (tap_hit) begin
+        cfg_d.eq_tap[tap_index] = reg_wdata_i[TapWidth-1:0];
+      end else if (zone_hit) begin
+        zone_d[zone_index] = zone_write(zone_q[zone_index], zone_register, reg_wdata_i[28:0]);
+      end else begin
+        case (word)
+          CtrlOffset[11:2]: begin
+            cfg_d.zone           = reg_wdata_i[3:0];
+            cfg_d.preset_mode    = reg_wdata_i[4];
+            cfg_d.preset_on_read = reg_wdata_i[5];
+            cfg_d.dc_en          = reg_wdata_i[6];
+            cfg_d.agc_en         = reg_wdata_i[7];
+            cfg_d.adapt_en       = reg_wdata_i[8];
+            cfg_d.postcoder      = postcoder_e'(reg_wdata_i[10:9]);
+          end
+          PhasePresetOffset[11:2]: cfg_d.phase_preset = reg_wdata_i[15:0];
+          DcCtrlOffset[11:2]:      cfg_d.dc_shift = reg_wdata_i[3:0];
+          TargetOffset[11:2]: begin
+            cfg_d.target.coef[0] = reg_wdata_i[2:0];
+            cfg_d.target.coef[1] = reg_wdata_i[6:4];
+            cfg_d.target.coef[2] = reg_wdata_i[10:8];
+            cfg_d.target.coef[3] = reg_wdata_i[14:12];
+            cfg_d.target.unit    = reg_wdata_i[20:16];
+          end
+          SyncPatternOffset[11:2]: cfg_d.sync.pattern = reg_wdata_i;
+          SyncCtrlOffset[11:2]: begin
+            cfg_d.sync.length    = reg_wdata_i[5:0];
+            cfg_d.sync.tolerance = reg_wdata_i[13:8];
+          end
+          SyncWinOffset[11:2]: begin
+            cfg_d.sync.win_lo = reg_wdata_i[15:0];
+            cfg_d.sync.win_hi = reg_wdata_i[31:16];
+          end
+          SectorBitsOffset[11:2]:  cfg_d.sector_bits = reg_wdata_i[19:0];
+          SplitBitsOffset[11:2]:   cfg_d.split_bits = reg_wdata_i[19:0];
+          AcqBitsOffset[11:2]:     cfg_d.acq_bits = reg_wdata_i[15:0];
+          PreTimeoutOffset[11:2]:  cfg_d.pre_timeout = reg_wdata_i[7:0];
+          AgcGainOffset[11:2]: begin
+            cfg_d.agc_gain  = gain_write(reg_wdata_i[12:0]);
+            cfg_d.tone_gain = gain_write(reg_wdata_i[28:16]);
+          end
+          LockWordsOffset[11:2]:   cfg_d.lock_words = reg_wdata_i[7:0];
+          LockThreshOffset[11:2]:  cfg_d.lock_thresh = reg_wdata_i[23:0];
+          PhaseAdjOffset[11:2]:    cfg_d.phase_adj = reg_wdata_i[AngleWidth-1:0];
+          default:                 ;
+        endcase
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q       <= CfgReset;
-      zone_step_q <= ZoneStepReset;
-      zone_vga_q  <= {Zones{ZoneVgaReset}};
+      cfg_q  <= CfgReset;
+      zone_q <= ZoneReset;
     end else begin
-      // Selected zone, one cycle behind CTRL.ZONE and the zone table
-      cfg_q.zone_step <= zone_step_q[cfg_q.zone];
-      cfg_q.zone_vga  <= zone_vga_q[cfg_q.zone];
-
-      if (write_en) begin
-        if (tap_hit) begin
-          cfg_q.eq_tap[tap_index] <= reg_wdata_i[TapWidth-1:0];
-        end else if (zone_hit) begin
-          if (!reg_addr_i[2]) begin
-            zone_step_q[zone_index] <= reg_wdata_i[StepWidth-1:0];
-          end else begin
-            zone_vga_q[zone_index] <= reg_wdata_i[VgaWidth-1:0];
-          end
-        end else begin
-          case (word)
-            CtrlOffset[11:2]: begin
-              cfg_q.zone           <= reg_wdata_i[3:0];
-              cfg_q.preset_mode    <= reg_wdata_i[4];
-              cfg_q.preset_on_read <= reg_wdata_i[5];
-              cfg_q.dc_en          <= reg_wdata_i[6];
-              cfg_q.agc_en         <= reg_wdata_i[7];
-              cfg_q.adapt_en       <= reg_wdata_i[8];
-              cfg_q.postcoder      <= postcoder_e'(reg_wdata_i[10:9]);
-            end
-            PhasePresetOffset[11:2]: cfg_q.phase_preset <= reg_wdata_i[15:0];
-            DcCtrlOffset[11:2]:      cfg_q.dc_shift <= reg_wdata_i[3:0];
-            TargetOffset[11:2]: begin
-              cfg_q.target.coef[0] <= reg_wdata_i[2:0];
-              cfg_q.target.coef[1] <= reg_wdata_i[6:4];
-              cfg_q.target.coef[2] <= reg_wdata_i[10:8];
-              cfg_q.target.coef[3] <= reg_wdata_i[14:12];
-              cfg_q.target.unit    <= reg_wdata_i[20:16];
-            end
-            SyncPatternOffset[11:2]: cfg_q.sync.pattern <= reg_wdata_i;
-            SyncCtrlOffset[11:2]: begin
-              cfg_q.sync.length    <= reg_wdata_i[5:0];
-              cfg_q.sync.tolerance <= reg_wdata_i[13:8];
-            end
-            SyncWinOffset[11:2]: begin
-              cfg_q.sync.win_lo <= reg_wdata_i[15:0];
-              cfg_q.sync.win_hi <= reg_wdata_i[31:16];
-            end
-            SectorBitsOffset[11:2]:  cfg_q.sector_bits <= reg_wdata_i[19:0];
-            SplitBitsOffset[11:2]:   cfg_q.split_bits <= reg_wdata_i[19:0];
-            default:                 ;
-          endcase
-        end
-      end
+      cfg_q  <= cfg_d;
+      zone_q <= zone_d;
     end
   end
 
@@ -278,10 +427,11 @@ module nrc_regfile
   // Assertions
   // ===========================================================================
   `NRC_ASSERT(BadWithDone_A, status_i.packet_bad |-> status_i.packet_done)
-  `NRC_ASSERT(ZoneStepSelected_A, $stable(cfg_q.zone) && $stable(zone_step_q)
-                                  |-> cfg_q.zone_step == zone_step_q[cfg_q.zone])
-  `NRC_ASSERT(ZoneVgaSelected_A, $stable(cfg_q.zone) && $stable(zone_vga_q)
-                                 |-> cfg_q.zone_vga == zone_vga_q[cfg_q.zone])
+  `NRC_ASSERT(AcqStateLegal_A, status_i.acq_state != AcqRsvd)
+  `NRC_ASSERT(ZoneSelected_A, !write_en && $stable(cfg_q.zone) && $stable(zone_q)
+                              |-> cfg_q == cfg_d)
   `NRC_ASSERT(WriteOnlyWhenLegal_A, write_en |-> mapped && !read_only && (reg_strb_i == 4'hF))
+  `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
+  `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
 
 endmodule
