@@ -141,6 +141,20 @@ class nrc_env;
     while (release_pending) @(negedge vif.clk);
   endtask
 
+  // Release at once, wherever clk is in its cycle. The edge r that the
+  // release precedes is the next rising edge, so the word count restarts
+  // one step further on when clk is low. The caller keeps the release away
+  // from clk edges.
+  function void core_reset_release_now();
+    source.restart();
+    model = new();
+    scoreboard.restart(model);
+    code_seen           = 1'b0;
+    release_pending     = 1'b0;
+    edges_since_release = vif.clk ? -1 : 0;
+    vif.rst_n           = 1'b1;
+  endfunction
+
   // ===========================================================================
   // Registers
   // ===========================================================================

@@ -52,6 +52,8 @@ int nrc_sync_ctrl_length_shift(void)  { return NRC_SYNC_CTRL_LENGTH_SHIFT; }
 int nrc_sync_ctrl_tolerance_shift(void) { return NRC_SYNC_CTRL_TOLERANCE_SHIFT; }
 int nrc_sync_win_lo_shift(void)       { return NRC_SYNC_WIN_LO_SHIFT; }
 int nrc_sync_win_hi_shift(void)       { return NRC_SYNC_WIN_HI_SHIFT; }
+int nrc_dc_ctrl_shift_shift(void)     { return NRC_DC_CTRL_SHIFT_SHIFT; }
+int nrc_vga_dc_dc_shift(void)         { return NRC_VGA_DC_DC_SHIFT; }
 
 #ifdef __cplusplus
 }

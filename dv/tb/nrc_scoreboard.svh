@@ -4,12 +4,13 @@
 
 // One packet as delivered on the data stream
 class nrc_packet;
-  bit data     [$];
+  bit         data      [$];
 
-  int beats;
-  bit bad;
-  int cause;
-  bit overflow;
+  int         beats;
+  logic [7:0] last_keep;
+  bit         bad;
+  int         cause;
+  bit         overflow;
 endclass
 
 class nrc_scoreboard;
@@ -67,6 +68,7 @@ class nrc_scoreboard;
     open_packet.beats++;
 
     if (beat.last) begin
+      open_packet.last_keep = beat.keep;
       open_packet.bad = beat.bad;
       open_packet.cause = int'(beat.cause);
       open_packet.overflow = is_overflow_end(beat);

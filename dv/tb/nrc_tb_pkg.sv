@@ -44,6 +44,8 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_sync_ctrl_tolerance_shift();
   import "DPI-C" function int nrc_sync_win_lo_shift();
   import "DPI-C" function int nrc_sync_win_hi_shift();
+  import "DPI-C" function int nrc_dc_ctrl_shift_shift();
+  import "DPI-C" function int nrc_vga_dc_dc_shift();
 
   // ===========================================================================
   // Verdict
@@ -91,6 +93,7 @@ package nrc_tb_pkg;
   typedef enum int {
     ReadyHigh,
     ReadyRandom,
+    ReadyBursts,
     ReadyLow
   } nrc_ready_mode_e;
 
@@ -109,6 +112,8 @@ package nrc_tb_pkg;
   `include "nrc_scoreboard.svh"
   `include "nrc_env.svh"
   `include "nrc_test_base.svh"
+  `include "nrc_tests_reset.svh"
+  `include "nrc_tests_flow.svh"
   `include "nrc_tests.svh"
 
 endpackage

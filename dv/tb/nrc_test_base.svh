@@ -286,6 +286,49 @@ class nrc_test_base;
     return plan;
   endfunction
 
+  // Queue sectors whose read gates are apart by one low word. A gate falls
+  // once the written bits of its sector have gone past, so that the next
+  // preamble starts on fresh medium, and never before 16 pad bits are read.
+  function void schedule_train(nrc_sector_plan train[$]);
+    longint first = env.source.tail_word();
+    longint rise;
+    real    written_end;
+
+    if (first < medium_free) begin
+      env.source.add(medium_free - first, 1'b0);
+      first = medium_free;
+    end
+    rise = first + lead_words;
+    env.source.add(lead_words, 1'b1);
+
+    foreach (train[i]) begin
+      nrc_sector_plan plan = train[i];
+      real            spb = plan.samples_per_bit;
+      real            pad_read;
+      longint         pad_end;
+
+      plan.gate_rise                     = rise;
+      plan.start_time                    = 8.0 * rise - gate_offset * spb;
+      env.source.channel.samples_per_bit = spb;
+      env.source.channel.amplitude       = eq_case.amplitude;
+      env.source.channel.place(plan.writer.nrz, plan.start_time);
+      written_end = plan.start_time + plan.writer.nrz.size() * spb;
+
+      plan.gate_end = longint'($ceil((written_end + gate_offset * spb) / 8.0)) - 1;
+      pad_read = bit_instant(plan, plan.data_offset + plan.writer.data.size() + 15);
+      pad_end = longint'($floor(pad_read / 8.0)) + 1;
+      if (plan.gate_end < pad_end) plan.gate_end = pad_end;
+
+      env.source.add(plan.gate_end - plan.gate_rise, 1'b1, 1'b1);
+      if (i < train.size() - 1) env.source.add(1, 1'b1);
+      rise = plan.gate_end + 1;
+      plans.push_back(plan);
+    end
+
+    env.source.add(16, 1'b1);
+    medium_free = longint'($ceil((written_end + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+  endfunction
+
   // ===========================================================================
   // Checks
   // ===========================================================================

@@ -583,6 +583,11 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_rst_mid_traffic        rst_mid_traffic;
   nrc_test_sync_window            sync_window;
   nrc_test_read_gate_early        read_gate_early;
+  nrc_test_rst_apb_race           rst_apb_race;
+  nrc_test_dc_loop                dc_loop;
+  nrc_test_back_to_back           back_to_back;
+  nrc_test_short_sectors          short_sectors;
+  nrc_test_postcoder_modes        postcoder_modes;
   case (name)
     "regs_basic": begin
       regs_basic = new();
@@ -619,6 +624,26 @@ function automatic nrc_test_base create_test(string name);
     "read_gate_early": begin
       read_gate_early = new();
       return read_gate_early;
+    end
+    "rst_apb_race": begin
+      rst_apb_race = new();
+      return rst_apb_race;
+    end
+    "dc_loop": begin
+      dc_loop = new();
+      return dc_loop;
+    end
+    "back_to_back": begin
+      back_to_back = new();
+      return back_to_back;
+    end
+    "short_sectors": begin
+      short_sectors = new();
+      return short_sectors;
+    end
+    "postcoder_modes": begin
+      postcoder_modes = new();
+      return postcoder_modes;
     end
     default: return null;
   endcase

@@ -97,8 +97,17 @@ module tb_top;
 
   always @(posedge clk) if (!tb_if.rst_n) reset_applied <= 1'b1;
 
+  // APB checks stay off for two pclk rises after preset_ni was last low,
+  // because the driver drops an access that a short pulse abandoned.
+  logic [1:0] preset_rises;
+
+  always @(posedge pclk or negedge tb_if.preset_n) begin
+    if (!tb_if.preset_n) preset_rises <= 2'd0;
+    else if (preset_rises != 2'd3) preset_rises <= preset_rises + 2'd1;
+  end
+
   assign stream_off = !reset_applied || !tb_if.rst_n;
-  assign bus_off    = !reset_applied || !tb_if.preset_n;
+  assign bus_off    = !reset_applied || !tb_if.preset_n || preset_rises < 2'd2;
 
   AxisValidHeld_A :
   assert property (@(posedge clk) disable iff (stream_off) tvalid && !tready |=> tvalid)
@@ -160,6 +169,25 @@ module tb_top;
   ApbAccessHeld_A :
   assert property (@(posedge pclk) disable iff (bus_off) stalled |=> in_access && $stable(request))
   else fail_test("APB access changed before PREADY");
+
+  // ===========================================================================
+  // APB completer outputs
+  // ===========================================================================
+  // The rising-edge time is stored in the active region, ahead of the
+  // nonblocking updates that the same edge makes to the DUT flops.
+  time pclk_rise = 0;
+
+  always @(posedge pclk) pclk_rise = $time;
+
+  always @(tb_if.pready or tb_if.pslverr) begin
+    if (!bus_off && $time != pclk_rise)
+      fail_test($sformatf("PREADY or PSLVERR changed %0t after a pclk_i rise", $time - pclk_rise));
+  end
+
+  ApbErrorWithReady_A :
+  assert property (@(posedge pclk) disable iff (bus_off)
+      tb_if.pslverr |-> tb_if.pready && in_access)
+  else fail_test("PSLVERR high outside the completing edge of an access");
 
   // ===========================================================================
   // Watchdog
