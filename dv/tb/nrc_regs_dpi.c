@@ -1,5 +1,4 @@
-/* =============================================================================
- * nrc_regs_dpi.c : register offsets and fields for the testbench
+/* ====================================================================== * nrc_regs_dpi.c : register offsets and fields for the testbench
  * =============================================================================
  */
 
@@ -86,6 +85,9 @@ int nrc_zone_gain_kp_shift(void)      { return NRC_ZONE_ACQ_KP_SHIFT; }
 int nrc_zone_gain_ep_shift(void)      { return NRC_ZONE_ACQ_EP_SHIFT; }
 int nrc_zone_gain_ki_shift(void)      { return NRC_ZONE_ACQ_KI_SHIFT; }
 int nrc_zone_gain_ei_shift(void)      { return NRC_ZONE_ACQ_EI_SHIFT; }
+=======
+int nrc_dc_ctrl_shift_shift(void)     { return NRC_DC_CTRL_SHIFT_SHIFT; }
+int nrc_vga_dc_dc_shift(void)         { return NRC_VGA_DC_DC_SHIFT; }
 
 #ifdef __cplusplus
 }
