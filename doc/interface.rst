@@ -564,18 +564,28 @@ Preamble correlator
 
 Search correlates the DC-free samples ``xd[n]`` against a reference tone at a
 quarter of the zone's bit rate, in consecutive windows of ``N`` samples
-(``N`` = 16 or 32 from the zone's WIN32 field) that start at lane 0 of the
-start word (sample ``n_s``). The reference phase is ``theta_n = (n - n_s) ·
-TONE_INC mod 2^24`` in UQ0.24 cycles, and its table value is
+(``N`` = 16 or 32 from the zone's WIN32 field). The first window starts at
+lane 0 of the word after the start word (sample ``n_s``), because the start
+word may hold samples from before the preamble. The reference phase is
+``theta_n = (n - n_s) · TONE_INC mod 2^24`` in UQ0.24 cycles, and its table
+value is
 
 .. code-block:: text
 
-   k_n = theta_n[23:16]
+   k_n  = theta_n[23:16]
    R(k) = floor(127·cos(2·pi·k/256) + 0.5)
-   Z_m = sum over window m of  xd[n]·R(k_n)  -  i·xd[n]·R((k_n - 64) mod 256)
+   E(k) = R(k) - i·R((k - 64) mod 256)
+   Z_m  = sum over window m of  xd[n]·E(k_n)
+   J_m  = sum over window m of  E((2·k_n) mod 256)
+   Y_m  = (127·N·Z_m - J_m·conj(Z_m)) >>> 12
 
-A pipelined CORDIC gives the magnitude ``mag_m`` and the angle ``psi_m``
-(UQ0.16 cycles) of ``Z_m`` (section `CORDIC`_). A window hits when ``mag_m >=
+Near the top rate the reference is close to a quarter of the sample rate, so
+the mirror image of the preamble tone falls almost onto the tone itself.
+``Y_m`` removes that image exactly, because ``J_m`` is the image's known
+weight over the window. A pipelined CORDIC gives the magnitude ``mag_m`` and
+the angle ``psi_m`` (UQ0.16 cycles) of ``Y_m`` (section `CORDIC`_), with the
+real and imaginary parts of ``Y_m`` each taken as a 24-bit signed value
+(``sat_24``). A window hits when ``mag_m >=
 PRE_THRESH`` of the zone. The preamble is found at the end of the first
 window that completes ``W`` consecutive hits, with ``W`` the zone's
 WIN_COUNT (2 to 6). If ``PRE_TIMEOUT`` windows pass without it, the attempt
@@ -635,8 +645,10 @@ at the start. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
    P_{w_L} = (rho · S) >> 16
 
 so a preamble at exactly half a bit loads ``P = S/2``, one defined outcome.
-The machine then stays in Acquire for ACQ_BITS bits, counted from the first
-bit of the load word, and moves to Track.
+The load word and the word after it stay in Load, because their phase terms
+straddle the jump in phase. The machine is then in Acquire until ACQ_BITS
+bits have passed, counted from the first bit of the load word, and moves to
+Track.
 
 CORDIC
 ------
