@@ -552,7 +552,7 @@ Gain loop
 ---------
 
 With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
-``A = sat_u16(A - ((G_w · kg) >>> eg))`` for every active word, with ``kg`` and
+``A = sat_u16(A - sat_16((G_w · kg) >>> eg))`` for every active word, with ``kg`` and
 ``eg`` from AGC_GAIN. The update for word *w* lands at edge *w* + 9 and
 ``vga_code_o`` carries the upper byte of ``A`` from edge *w* + 10. In Search
 each window whose magnitude passes the threshold updates ``A = sat_u16(A +

@@ -21,6 +21,7 @@ module nrc_frontend
     input  logic        [               3:0] dc_shift_i,
     input  logic                             agc_en_i,
     input  logic        [      VgaWidth-1:0] vga_preset_i,
+    input  logic                             vga_load_i,
     // gain error
     input  logic                             gain_err_valid_i,
     input  logic signed [  GainErrWidth-1:0] gain_err_i,
@@ -55,6 +56,7 @@ module nrc_frontend
       word_q.sample        <= adc_data_i;
       word_q.sb.read_gate  <= read_gate_i;
       word_q.sb.servo_gate <= servo_gate_i;
+      word_q.sb.loop       <= LoopOff;
     end
   end
 
@@ -155,10 +157,11 @@ module nrc_frontend
   assign gain_next = $signed({2'b00, gain_acc_q}) - (GainAccWidth + 2)'(gain_err_i);
 
   // While AGC is off the integrator follows the zone preset, so the loop
-  // starts from the zone gain when it is switched on.
+  // starts from the zone gain when it is switched on. A load wins over an
+  // error of the previous attempt arriving in the same cycle.
   always_comb begin
     gain_acc_d = gain_acc_q;
-    if (!agc_en_i) begin
+    if (!agc_en_i || vga_load_i) begin
       gain_acc_d = {vga_preset_i, GainFrac'(0)};
     end else if (gain_err_valid_i) begin
       if (gain_next < 0) begin
@@ -188,9 +191,15 @@ module nrc_frontend
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic gain_idle;
+
+  assign gain_idle = agc_en_i && !vga_load_i && !gain_err_valid_i;
+
   `NRC_ASSERT_INIT(EightLanes_A, Lanes == 8)
   `NRC_ASSERT(DcHeldWithoutUpdate_A, !update_q |=> $stable(dc_q))
   `NRC_ASSERT(DcUpdateOnlyInRead_A, update_q |-> $past(in_read))
   `NRC_ASSERT(VgaFollowsPreset_A, !agc_en_i |=> vga_code_q == $past(vga_preset_i))
+  `NRC_ASSERT(LoadTakesPreset_A, vga_load_i |=> gain_acc_q == {$past(vga_preset_i), GainFrac'(0)})
+  `NRC_ASSERT(AccHeldWithoutError_A, gain_idle |=> $stable(gain_acc_q))
 
 endmodule

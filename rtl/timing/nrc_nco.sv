@@ -7,18 +7,21 @@
 module nrc_nco
   import nrc_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    // word in flight
-    input  sideband_t                  sb_i,
-    // preset load
-    input  logic                       load_i,
-    input  logic       [StepWidth-1:0] load_phase_i,
-    input  logic       [StepWidth-1:0] load_step_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // word in flight and its loop state
+    input  sideband_t                   sb_i,
+    input  loop_state_e                 loop_i,
+    // load
+    input  logic                        load_i,
+    input  logic        [StepWidth-1:0] load_phase_i,
+    input  logic        [StepWidth-1:0] load_step_i,
+    // step of every word without a load
+    input  logic        [StepWidth-1:0] step_i,
     // positions and status
-    output nco_word_t                  nco_o,
-    output bit_index_t                 bit_count_o,
-    output logic       [StepWidth-1:0] step_o
+    output nco_word_t                   nco_o,
+    output bit_index_t                  bit_count_o,
+    output logic        [StepWidth-1:0] step_o
 );
 
   localparam int unsigned PosWidth = StepWidth + 3;  // UQ5.22
@@ -54,10 +57,12 @@ module nrc_nco
   end
 
   // ===========================================================================
-  // Load step multiples
+  // Load step
   // ===========================================================================
-  logic       [StepWidth-1:0] load_step_clamped;
-  multiples_t                 load_multiples_q;
+  // The load step is stable the cycle before the load, so it is clamped and
+  // registered a cycle early and the clamp stays out of the phase loop.
+  logic [StepWidth-1:0] load_step_clamped;
+  logic [StepWidth-1:0] load_step_q;
 
   always_comb begin
     load_step_clamped = load_step_i;
@@ -68,25 +73,26 @@ module nrc_nco
     end
   end
 
-  // The load step is stable the cycle before the load, so its multiples are
-  // formed a cycle early and kept out of the phase loop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_multiples_q <= step_multiples(StepReset);
+      load_step_q <= StepReset;
     end else begin
-      load_multiples_q <= step_multiples(load_step_clamped);
+      load_step_q <= load_step_clamped;
     end
   end
 
   // ===========================================================================
   // Candidate positions
   // ===========================================================================
+  // The loop step can change on every word, so the multiples are formed in
+  // the word's own cycle. Each is a constant multiple, which synthesis builds
+  // as a carry-save sum with the phase.
   logic        [StepWidth-1:0] phase_q;
   logic        [StepWidth-1:0] step_q;
-  multiples_t                  step_multiples_q;
 
   logic                        load;
   logic        [StepWidth-1:0] phase_used;
+  logic        [StepWidth-1:0] step_used;
   multiples_t                  multiples_used;
   pos_t        [      Lanes:0] pos;
   logic        [      Lanes:0] below;
@@ -94,7 +100,8 @@ module nrc_nco
 
   assign load           = running_q && load_i;
   assign phase_used     = load ? load_phase_i : phase_q;
-  assign multiples_used = load ? load_multiples_q : step_multiples_q;
+  assign step_used      = load ? load_step_q : step_i;
+  assign multiples_used = step_multiples(step_used);
 
   always_comb begin
     pos[0] = pos_t'(phase_used);
@@ -130,17 +137,14 @@ module nrc_nco
     end
   end
 
+  // step_q keeps the step of the last word, which bounds the phase it left
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q          <= '0;
-      step_q           <= StepReset;
-      step_multiples_q <= step_multiples(StepReset);
+      phase_q <= '0;
+      step_q  <= StepReset;
     end else if (running_q) begin
       phase_q <= phase_d;
-      if (load) begin
-        step_q           <= StepWidth'(load_multiples_q[1]);
-        step_multiples_q <= load_multiples_q;
-      end
+      step_q  <= step_used;
     end
   end
 
@@ -186,8 +190,9 @@ module nrc_nco
           nco_d.pos[k].phase = pos[k][StepFrac-1-:PhaseBits];
         end
       end
-      nco_d.count = count;
-      nco_d.sb    = sb_i;
+      nco_d.count   = count;
+      nco_d.sb      = sb_i;
+      nco_d.sb.loop = loop_i;
     end
   end
 
@@ -209,7 +214,9 @@ module nrc_nco
   `NRC_ASSERT(CountAtMostLanes_A, count <= lane_count_t'(Lanes))
   `NRC_ASSERT(OutputCountAtMostLanes_A, nco_q.count <= lane_count_t'(Lanes))
   `NRC_ASSUME(LoadStepSettled_M, load |-> load_step_i == $past(load_step_i))
-  `NRC_ASSUME(LoadPhaseBelowStep_M, load |-> load_phase_i < StepWidth'(load_multiples_q[1]))
+  `NRC_ASSUME(LoadPhaseBelowStep_M, load |-> load_phase_i < load_step_q)
+  `NRC_ASSUME(LoopStepInRange_M, !running_q || (step_i >= StepMin && step_i <= StepMax))
+  `NRC_ASSUME(LoopStateKnown_M, loop_i != LoopRsvd)
   `NRC_COVER(LoadTaken_C, load)
   `NRC_COVER(FullWord_C, running_q && count == lane_count_t'(Lanes))
 
