@@ -556,7 +556,8 @@ With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
 ``eg`` from AGC_GAIN. The update for word *w* lands at edge *w* + 9 and
 ``vga_code_o`` carries the upper byte of ``A`` from edge *w* + 10. In Search
 each window whose magnitude passes the threshold updates ``A = sat_u16(A +
-(((TONE_TARGET - mag) · kt) >>> et))``. A start loads ``A`` from the zone's
+sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the ninth edge after the
+capture edge of the word that holds the window's last sample. A start loads ``A`` from the zone's
 VGA field when the frequency is not held (below).
 
 Preamble correlator
@@ -589,8 +590,10 @@ real and imaginary parts of ``Y_m`` each taken as a 24-bit signed value
 PRE_THRESH`` of the zone. The preamble is found at the end of the first
 window that completes ``W`` consecutive hits, with ``W`` the zone's
 WIN_COUNT (2 to 6). If ``PRE_TIMEOUT`` windows pass without it, the attempt
-ends with cause NO_PREAMBLE at the bit index of the word after the last
-window, and the machine waits for the read gate to fall.
+ends at the bit index of the word after the last window, and the machine
+waits for the read gate to fall. The packet of such an attempt is always one
+beat with TKEEP 0x00, SOP, TLAST, BAD and cause NO_PREAMBLE. A PRE_TIMEOUT
+of 0 acts as 1, and a WIN_COUNT outside 2 to 6 is clamped into that range.
 
 Load
 ----
@@ -614,8 +617,8 @@ sample of the last window.
 
 A start on word *w* sets ``B`` and, when the frequency is not held, clears
 ``F``, and the step of word *w* + 1 onward uses them. A load on word ``w_L``
-uses ``P_{w_L}`` and ``S`` below for that word, and ``F`` includes ``dF`` from
-word ``w_L`` + 1 onward.
+uses ``P_{w_L}`` and ``S = clamp(B + (F >>> 8))`` for that word, with ``F``
+before ``dF``, and ``F`` includes ``dF`` from word ``w_L`` + 1 onward.
 
 The frequency is loaded when it is not held. With ``S_z`` the clamped zone
 step, the start sets ``B = S_z`` and ``F = 0``, and the load adds
@@ -624,8 +627,7 @@ step, the start sets ``B = S_z`` and ``F = 0``, and the load adds
 
    dF = -((((S_z · S_z) >> 20) · sigma) >>> (8 + log2(N)))
 
-to ``F``. With a held frequency ``B`` and ``F`` are kept. The new step is
-``S = clamp(B + (F >>> 8))``.
+to ``F``. With a held frequency ``B`` and ``F`` are kept.
 
 The phase is always loaded. The required tone phase at a sampling instant is
 
@@ -636,7 +638,9 @@ The phase is always loaded. The required tone phase at a sampling instant is
    He = (g0 - g2 + g4 - g6 + g8) - i·(g1 - g3 + g5 - g7 + g9)
 
 with both angles from the CORDIC, computed from the target and taps in use
-at the start. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
+at the start. The CORDIC takes ``4096·Ht`` and ``256·He``, because the
+vectors are small integers and the iteration would otherwise lose their
+angle to rounding. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
 ``theta_L`` is the reference phase at ``n_L``, and ``rho = (4·D) mod 2^16``
 (UQ0.16 of a bit), the load word uses
 
@@ -680,11 +684,13 @@ Loss of lock
 ------------
 
 In Track the sum of ``|z_j - U·c_j|`` over consecutive groups of LOCK_WORDS
-active words is compared with LOCK_THRESH. The first group above it declares
+active words is compared with LOCK_THRESH. A LOCK_WORDS of 0 turns the
+monitor off. The first group above it declares
 loss of lock at the bit index of the ninth word after the group's last word,
 which is where the sums of that word are complete. A packet whose
 data bits are not all before that index ends BAD with cause LOSS_OF_LOCK,
-after all its data bits.
+after all its data bits, unless the packet is already bad for another
+cause.
 
 Split sectors
 -------------
@@ -900,11 +906,11 @@ is given in the following table. Access types are RW (read and write) and RO
    * - 0x098
      - LOAD_PHASE
      - RO
-     - [23:0] phase ``P`` of the last load, UQ2.22
+     - [23:0] phase ``P`` of the last load, preset or preamble, UQ2.22
    * - 0x09C
      - LOAD_MAG
      - RO
-     - [23:0] magnitude of the last window of the last load
+     - [23:0] magnitude of the last window of the last preamble load
    * - 0x100 + 32z
      - ZONE_STEPz
      - RW
@@ -970,6 +976,8 @@ to zero.
      - 32
    * - LOCK_WORDS
      - 32
+   * - LOCK_THRESH
+     - 0xFFFFFF
 
 A write to a register whose field a unit has latched (SECTOR_BITS,
 SPLIT_BITS, the sync settings, the zone at an attempt start) applies from
