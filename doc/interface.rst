@@ -557,8 +557,9 @@ With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
 ``vga_code_o`` carries the upper byte of ``A`` from edge *w* + 10. In Search
 each window whose magnitude passes the threshold updates ``A = sat_u16(A +
 sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the ninth edge after the
-capture edge of the word that holds the window's last sample. A start loads ``A`` from the zone's
-VGA field when the frequency is not held (below).
+capture edge of the word that holds the window's last sample. A start on word *w* loads ``A`` from the
+zone's VGA field at edge *w* + 1 when the frequency is not held (below). While
+AGC is disabled ``A`` follows the zone's VGA field.
 
 Preamble correlator
 -------------------
@@ -704,7 +705,9 @@ second mark is searched in ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where
 ``SECTOR_BITS - SPLIT_BITS`` data bits follow the second mark and continue
 the same packet, with data bit *j* in lane *j* mod 8 of beat *j* div 8 across
 the split. The resync preamble must be at least 128 bits long, so that its
-load lands before the second mark in every zone.
+load lands before the second mark in every zone. A SPLIT_BITS of
+SECTOR_BITS or more means no split. An attempt that ends without a wedge
+after the first part gives a bad packet with the cause of that end.
 
 Sequencer
 =========

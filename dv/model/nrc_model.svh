@@ -2,90 +2,197 @@
 // nrc_model.svh : whole-block reference model
 // =============================================================================
 
+// =============================================================================
+// Attempt, shared by the acquisition side and the framer
+// =============================================================================
+class nrc_model_attempt;
+
+  longint        start;
+  longint        stop         = -1;
+  int            stop_cause   = CauseReadEarly;
+  longint        suspend      = -1;
+  longint        resume       = -1;
+  longint        lock         = -1;
+  longint        sector_bits;
+  longint        split_bits;
+  logic   [31:0] pattern;
+  int            length;
+  int            tolerance;
+  longint        win_lo;
+  longint        win_hi;
+
+  // A split beyond the sector length never opens, so the sector is one part.
+  function longint first_part_bits();
+    if (split_bits > 0 && split_bits < sector_bits) return split_bits;
+    return sector_bits;
+  endfunction
+
+  function bit split();
+    return split_bits > 0 && split_bits < sector_bits;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Whole-block model
+// =============================================================================
 class nrc_model;
 
-  // ---------------------------------------------------------------------------
-  // Attempt as seen by the framer
-  // ---------------------------------------------------------------------------
-  typedef struct {
-    longint      start;
-    longint      stop;         // -1 while the attempt is open
-    bit          servo_end;
-    longint      sector_bits;
-    logic [31:0] pattern;
-    int          length;
-    int          tolerance;
-    longint      win_lo;
-    longint      win_hi;
-  } attempt_t;
+  localparam int History = 16;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  logic          [31:0] regs[int unsigned];
+  logic             [31:0] regs[int unsigned];
 
   // ---------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------
-  longint               words;
-  int                   samples_now        [8];
-  int                   samples_last       [8];
-  int                   samples_older      [8];
-  int                   dc;
-  int                   dc_last;
+  longint                  words;
+  int                      samples_now         [ 8];
+  int                      samples_last        [ 8];
+  int                      samples_older       [ 8];
+  int                      dc;
+  int                      dc_last;
+  int                      dc_back             [ 2];
 
   // ---------------------------------------------------------------------------
   // NCO, word w positions and those of word w - 1 awaiting look-ahead
   // ---------------------------------------------------------------------------
-  int unsigned          phase;
-  int unsigned          step_word;
-  longint               bits_produced;
-  int                   last_count;
-  int                   last_index         [8];
-  int                   last_phase         [8];
-  int                   held_count;
-  int                   held_index         [8];
-  int                   held_phase         [8];
+  int unsigned             phase;
+  int unsigned             step_word;
+  longint                  bits_produced;
+  int                      last_count;
+  int                      last_index          [ 8];
+  int                      last_phase          [ 8];
+  int                      held_count;
+  int                      held_index          [ 8];
+  int                      held_phase          [ 8];
 
   // ---------------------------------------------------------------------------
-  // Equalizer and detector
+  // Word w - 1 as stamped by the NCO
   // ---------------------------------------------------------------------------
-  nrc_ref_eq            eq;
-  nrc_ref_det           det;
-  longint               det_words          [$];
+  int                      last_state;
+  bit                      last_read_gate;
+  bit                      last_servo_gate;
+  nrc_model_attempt        last_owner;
+  int                      held_state;
+  bit                      held_read_gate;
+  bit                      held_servo_gate;
+  nrc_model_attempt        held_owner;
 
   // ---------------------------------------------------------------------------
-  // Sequencer
+  // Equalizer, slicer and detector
   // ---------------------------------------------------------------------------
-  bit                   armed;
-  bit                   open;
-  attempt_t             attempts           [$];
+  nrc_ref_eq               eq;
+  nrc_ref_slicer           slicer;
+  nrc_ref_det              det;
+  longint                  det_words           [ $];
+  int                      z_previous;
+  int                      c_previous;
+
+  // ---------------------------------------------------------------------------
+  // Timing and gain loops, per-word history indexed by word mod History
+  // ---------------------------------------------------------------------------
+  int unsigned             base;
+  longint                  freq;
+  int unsigned             gain;
+  logic             [ 7:0] vga;
+  bit                      word_active         [];
+  longint                  word_phase_sum      [];
+  longint                  word_gain_sum       [];
+  longint                  word_prop           [];
+  longint                  word_integ          [];
+  longint                  word_tone           [];
+
+  // ---------------------------------------------------------------------------
+  // Acquisition
+  // ---------------------------------------------------------------------------
+  int                      acq_state;
+  nrc_model_attempt        current;
+  bit                      armed;
+  bit                      freq_valid;
+  bit                      start_held;
+  int                      required;
+
+  // changes that apply after the NCO has used the old values
+  bit                      base_pending;
+  int unsigned             base_next;
+  bit                      freq_clear_pending;
+  longint                  freq_add_pending;
+  bit                      gain_load_pending;
+
+  // correlator
+  longint                  search_sample;
+  int                      window_size;
+  int                      window_fill;
+  longint                  window_re;
+  longint                  window_im;
+  int                      windows_done;
+  int                      hits;
+  int                      psi_history         [ $];
+  longint                  first_history       [ $];
+  int unsigned             magnitude_last;
+
+  // load
+  longint                  load_word;
+  int                      load_rho;
+  longint                  load_freq_add;
+  longint                  load_sigma;
+  int                      load_psi;
+  int unsigned             load_magnitude;
+  int                      load_windows;
+  longint                  acq_end;
+  int unsigned             last_load_phase;
+  int unsigned             last_load_magnitude;
+  nrc_load_t               loads               [ $];
+
+  // loss of lock
+  int                      lock_count;
+  longint                  lock_sum;
+  bit                      lock_done;
+  longint                  lock_due;
+  nrc_model_attempt        lock_due_owner;
+  longint                  lock_events         [ $];
 
   // ---------------------------------------------------------------------------
   // Framer, decided bits from index bits_base on
   // ---------------------------------------------------------------------------
-  bit                   bits_data          [$];
-  int                   bits_sample        [$];
-  longint               bits_word          [$];
-  longint               bits_base;
-  bit                   head_ready;
-  bit                   in_data;
-  longint               mark_next;
-  longint               data_start;
-  longint               data_next;
-  int                   packet_beats;
-  int unsigned          packets_total;
-  int unsigned          packets_bad;
+  localparam int FrameSearch = 0;
+  localparam int FrameData = 1;
+  localparam int FrameWedge = 2;
 
-  nrc_exp_beat_t        beats              [$];
+  nrc_model_attempt attempts      [$];
+  bit               bits_data     [$];
+  int               bits_sample   [$];
+  longint           bits_word     [$];
+  longint           bits_base;
+  bit               head_ready;
+  int               frame_phase;
+  int               frame_part;
+  longint           mark_next;
+  longint           segment_start;
+  longint           segment_bits;
+  longint           data_next;
+  longint           data_last;
+  bit               lane_data     [$];
+  int               lane_sample   [$];
+  longint           lane_word     [$];
+  int               packet_beats;
+  int unsigned      packets_total;
+  int unsigned      packets_bad;
+
+  nrc_exp_beat_t    beats         [$];
 
   // ---------------------------------------------------------------------------
-  // Optional per-bit trace, in bit order
+  // Optional traces, per bit and per word, in order
   // ---------------------------------------------------------------------------
-  bit                   trace_enable;
-  int                   trace_y            [$];
-  int                   trace_z            [$];
-  longint               trace_word         [$];
+  bit               trace_enable;
+  int               trace_y       [$];
+  int               trace_z       [$];
+  longint           trace_word    [$];
+  bit               log_words;
+  nrc_word_obs_t    word_log      [$];
 
   // ===========================================================================
   // Reset
@@ -100,10 +207,21 @@ class nrc_model;
     regs[AddrSyncWin]     = 32'h0100_0060;
     regs[AddrSectorBits]  = 32'h0000_8000;
     regs[AddrSplitBits]   = 32'h0;
+    regs[AddrAcqBits]     = 32'd256;
+    regs[AddrPreTimeout]  = 32'd32;
+    regs[AddrAgcGain]     = 32'h0;
+    regs[AddrLockWords]   = 32'd32;
+    regs[AddrLockThresh]  = 32'h0;
+    regs[AddrPhaseAdj]    = 32'h0;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
     for (int z = 0; z < Zones; z++) begin
-      regs[AddrZoneStep+16*z] = zone_step_reset(z);
-      regs[AddrZoneVga+16*z]  = 32'd128;
+      regs[zone_addr(AddrZoneStep, z)]   = zone_step_reset(z);
+      regs[zone_addr(AddrZoneCfg, z)]    = 32'h0000_3080;
+      regs[zone_addr(AddrZoneTone, z)]   = 32'(16 + z) << 17;
+      regs[zone_addr(AddrZoneAcq, z)]    = 32'h0;
+      regs[zone_addr(AddrZoneTrk, z)]    = 32'h0;
+      regs[zone_addr(AddrZoneThresh, z)] = 32'h0;
+      regs[zone_addr(AddrZoneTarget, z)] = 32'h0;
     end
 
     words = 0;
@@ -114,47 +232,101 @@ class nrc_model;
     end
     dc = 0;
     dc_last = 0;
+    dc_back = '{0, 0};
 
     phase = 0;
     step_word = clamp_step(zone_step_reset(0));
     bits_produced = 0;
     last_count = 0;
     held_count = 0;
+    last_state = StateIdle;
+    held_state = StateIdle;
 
     eq = new();
+    slicer = new();
     det = new();
+    z_previous = 0;
+    c_previous = 0;
     apply_config();
 
+    base           = step_word;
+    freq           = 0;
+    gain           = 32'h8000;
+    vga            = 8'd128;
+    word_active    = new[History];
+    word_phase_sum = new[History];
+    word_gain_sum  = new[History];
+    word_prop      = new[History];
+    word_integ     = new[History];
+    word_tone      = new[History];
+    for (int i = 0; i < History; i++) begin
+      word_active[i]    = 0;
+      word_phase_sum[i] = 0;
+      word_gain_sum[i]  = 0;
+      word_prop[i]      = 0;
+      word_integ[i]     = 0;
+      word_tone[i]      = 0;
+    end
+
+    acq_state = StateIdle;
     armed = 0;
-    open = 0;
+    freq_valid = 0;
+    start_held = 0;
+    required = 0;
+    base_pending = 0;
+    freq_clear_pending = 0;
+    freq_add_pending = 0;
+    gain_load_pending = 0;
+    load_word = -1;
+    last_load_phase = 0;
+    last_load_magnitude = 0;
+    lock_due = -1;
+    lock_done = 0;
+    lock_count = 0;
+    lock_sum = 0;
 
     bits_base = 0;
     head_ready = 0;
-    in_data = 0;
     packets_total = 0;
     packets_bad = 0;
     trace_enable = 0;
+    log_words = 0;
   endfunction
 
   static function logic [31:0] zone_step_reset(int z);
     return 32'((64'd1 << 28) / (16 + z) + 1) >> 1;
   endfunction
 
-  static function int unsigned clamp_step(logic [31:0] value);
+  static function int unsigned zone_addr(int unsigned first, int z);
+    return first + ZoneStride * z;
+  endfunction
+
+  static function int unsigned clamp_step(longint value);
     if (value < StepMin) return StepMin;
     if (value > StepMax) return StepMax;
-    return value;
+    return int'(value);
+  endfunction
+
+  static function int slot_of(longint w);
+    return int'(w & (History - 1));
+  endfunction
+
+  static function int unsigned sat_u16(longint value);
+    if (value < 0) return 0;
+    if (value > 'hFFFF) return 'hFFFF;
+    return int'(value);
   endfunction
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   static function logic [31:0] write_mask(int unsigned addr);
-    if (addr >= AddrZoneStep && addr < AddrZoneStep + 16 * Zones) begin
-      case (addr % 16)
-        0: return 32'h00FF_FFFF;
-        4: return 32'h0000_00FF;
-        default: return '0;
+    if (addr >= AddrZoneStep && addr < AddrZoneStep + ZoneStride * Zones) begin
+      case ((addr - AddrZoneStep) % ZoneStride)
+        'h00, 'h08, 'h14, 'h18: return 32'h00FF_FFFF;
+        'h04:                   return 32'h0000_71FF;
+        'h0C, 'h10:             return 32'h1FFF_1FFF;
+        default:                return '0;
       endcase
     end
     if (addr >= AddrEqTap && addr < AddrEqTap + 4 * Taps) return 32'h0000_03FF;
@@ -168,6 +340,12 @@ class nrc_model;
       AddrSyncWin:     return 32'hFFFF_FFFF;
       AddrSectorBits:  return 32'h000F_FFFF;
       AddrSplitBits:   return 32'h000F_FFFF;
+      AddrAcqBits:     return 32'h0000_FFFF;
+      AddrPreTimeout:  return 32'h0000_00FF;
+      AddrAgcGain:     return 32'h1FFF_1FFF;
+      AddrLockWords:   return 32'h0000_00FF;
+      AddrLockThresh:  return 32'h00FF_FFFF;
+      AddrPhaseAdj:    return 32'h0000_FFFF;
       default:         return '0;
     endcase
   endfunction
@@ -175,26 +353,38 @@ class nrc_model;
   function void reg_write(int unsigned addr, logic [31:0] data);
     int unsigned a = addr & 'hFFC;
     logic [31:0] mask = write_mask(a);
+    logic [3:0] zone_before = regs[AddrCtrl][3:0];
     if (mask == 0) return;
     regs[a] = data & mask;
+    if (regs[AddrCtrl][3:0] != zone_before) freq_valid = 0;
     apply_config();
   endfunction
 
-  // STATUS, NCO_STEP, VGA_DC and the packet counters come from the model's own
-  // state, which runs ahead of the RTL pipeline. Compare them only once the
-  // pipeline has drained.
+  // STATUS, NCO_STEP, VGA_DC, FREQ_INT and the packet counters come from the
+  // model's own state, which runs ahead of the RTL pipeline. Compare them only
+  // once the pipeline has drained.
   function logic [31:0] reg_read(int unsigned addr);
     int unsigned a = addr & 'hFFC;
     if (write_mask(a) != 0) return regs[a];
+    // verilog_format: off
     case (a)
       AddrId:         return IdValue;
-      AddrStatus:     return {29'd0, 1'b0, packet_open(), open};
+      AddrStatus:     return status_word();
       AddrNcoStep:    return step_word;
       AddrVgaDc:      return {dc[15:0], 8'd0, vga_code()};
+      AddrFreqInt:    return 32'(freq);
       AddrPackets:    return packets_total;
       AddrBadPackets: return packets_bad;
+      AddrLoadPhase:  return last_load_phase;
+      AddrLoadMag:    return last_load_magnitude & 32'h00FF_FFFF;
       default:        return '0;
     endcase
+    // verilog_format: on
+  endfunction
+
+  // HOLD reads zero because the model takes TREADY as always high.
+  function logic [31:0] status_word();
+    return {24'd0, freq_valid, 3'(acq_state), 2'd0, packet_open(), attempt_open()};
   endfunction
 
   function void apply_config();
@@ -206,6 +396,54 @@ class nrc_model;
     eq.set_taps(taps);
     det.set_target(coef, int'(target[20:16]));
     det.set_postcoder(int'(regs[AddrCtrl][10:9]));
+    slicer.set_target(coef, int'(target[20:16]));
+    if (!agc_enabled()) gain = {zone_vga(), 8'd0};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fields
+  // ---------------------------------------------------------------------------
+  function logic [31:0] zone_field(int unsigned first);
+    return regs[zone_addr(first, int'(regs[AddrCtrl][3:0]))];
+  endfunction
+
+  function logic [7:0] zone_vga();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
+    return cfg[7:0];
+  endfunction
+
+  function int window_size_now();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
+    return cfg[8] ? 32 : 16;
+  endfunction
+
+  function bit preset_mode();
+    return regs[AddrCtrl][4];
+  endfunction
+
+  function bit agc_enabled();
+    return regs[AddrCtrl][7];
+  endfunction
+
+  function int unsigned zone_step();
+    return clamp_step(zone_field(AddrZoneStep) & 32'h00FF_FFFF);
+  endfunction
+
+  // WIN_COUNT outside 2 to 6 has no defined fit and is clamped.
+  function int window_count();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
+    int count = int'(cfg[14:12]);
+    if (count < 2) return 2;
+    if (count > 6) return 6;
+    return count;
+  endfunction
+
+  function void taps_now(output int g[10]);
+    foreach (g[i]) g[i] = nrc_sext(regs[AddrEqTap+4*i], 10);
+  endfunction
+
+  function void target_now(output int f[4]);
+    for (int i = 0; i < 4; i++) f[i] = nrc_sext(regs[AddrTarget] >> (4 * i), 3);
   endfunction
 
   // ===========================================================================
@@ -227,30 +465,63 @@ class nrc_model;
     return dc;
   endfunction
 
-  // CTRL.AGC_EN is ignored because the gain loop is not built.
+  // Value on vga_code_o after the last word's capture edge. Without AGC it
+  // follows the zone field at once, as a register write completes.
   function logic [7:0] vga_code();
-    return regs[AddrZoneVga+16*regs[AddrCtrl][3:0]][7:0];
+    if (!agc_enabled()) return zone_vga();
+    return vga;
+  endfunction
+
+  function int freq_int();
+    return int'(freq);
+  endfunction
+
+  function int unsigned gain_int();
+    return gain;
+  endfunction
+
+  function int state();
+    return acq_state;
+  endfunction
+
+  function int word_state();
+    return last_state;
+  endfunction
+
+  function int unsigned load_phase();
+    return last_load_phase;
+  endfunction
+
+  function int unsigned load_mag();
+    return last_load_magnitude;
   endfunction
 
   function bit attempt_open();
-    return open;
+    return current != null;
   endfunction
 
   function bit packet_open();
-    return in_data && packet_beats > 0;
+    return head_ready && packet_beats > 0;
   endfunction
 
   // ===========================================================================
   // One ADC word
   // ===========================================================================
   function void step(logic [47:0] adc, bit read_gate, bit servo_gate);
-    logic [31:0] ctrl = regs[AddrCtrl];
+    logic        [31:0] ctrl = regs[AddrCtrl];
+    longint             w = words;
+    longint             first = bits_produced;
+    int unsigned        word_start_phase;
+    bit                 preset_load;
+    bit                 loop_load;
 
     // capture
     samples_older = samples_last;
     samples_last  = samples_now;
     foreach (samples_now[k]) samples_now[k] = nrc_sext(adc >> (6 * k), 6);
     dc_last = dc;
+    dc_back[1] = dc_back[0];
+    dc_back[0] = dc;
 
     // DC estimate
     if (read_gate && !servo_gate && ctrl[6]) begin
@@ -261,51 +532,164 @@ class nrc_model;
       dc = int'(nrc_sat(longint'(dc) + (error >>> regs[AddrDcCtrl][3:0]), 16));
     end
 
-    // attempt end, then start
-    // An end word with both gates in their end state counts as a read-gate
-    // fall.
-    if (open && (!read_gate || servo_gate)) begin
-      attempts[$].stop = bits_produced;
-      attempts[$].servo_end = servo_gate && read_gate;
-      open = 0;
+    // gain integrator and VGA code at this word's capture edge
+    update_gain(w);
+
+    // loss of lock due at this word
+    if (lock_due == w) begin
+      lock_due_owner.lock = first;
+      lock_events.push_back(first);
+      lock_due = -1;
     end
-    if (!read_gate) armed = 1;
-    else if (!servo_gate && armed) start_attempt();
+
+    // gates and acquisition state
+    sequence_word(w, first, read_gate, servo_gate, preset_load, loop_load);
 
     // NCO
     held_count = last_count;
     held_index = last_index;
     held_phase = last_phase;
+    held_state = last_state;
+    held_read_gate = last_read_gate;
+    held_servo_gate = last_servo_gate;
+    held_owner = last_owner;
+
+    if (preset_load) begin
+      step_word = zone_step();
+      phase = int'((longint'(regs[AddrPhasePreset][15:0]) * step_word) >> 16);
+    end else if (loop_load) begin
+      step_word = loads[$].step;
+      phase = loads[$].phase;
+    end else if (!preset_mode()) begin
+      longint value = longint'(base) + (freq >>> 8);
+      if (read_gate && !servo_gate) value += word_prop[slot_of(w-LoopDelay)];
+      step_word = clamp_step(value);
+    end
+    word_start_phase = phase;
+    last_state = acq_state;
+    last_read_gate = read_gate;
+    last_servo_gate = servo_gate;
+    last_owner = current;
     advance_nco();
 
+    // correlator on this word's samples
+    word_tone[slot_of(w)] = 0;
+    if (acq_state == StateSearch) correlate(w);
+
+    // integrator and base step seen by the next word
+    freq = nrc_sat(freq + word_integ[slot_of(w-LoopDelay+1)], 32);
+    if (freq_clear_pending) freq = 0;
+    freq = nrc_sat(freq + freq_add_pending, 32);
+    freq_clear_pending = 0;
+    freq_add_pending = 0;
+    if (base_pending) base = base_next;
+    base_pending = 0;
+
     // word w - 1 now has its look-ahead word
-    if (words > 0) interpolate_held();
+    if (w > 0) interpolate_held(w - 1);
+    if (log_words) log_word(w, first, read_gate, servo_gate, word_start_phase);
     words++;
 
     run_framer();
   endfunction
 
-  function void start_attempt();
-    logic [31:0] ctrl = regs[AddrCtrl];
-    logic [31:0] sync = regs[AddrSyncCtrl];
-    attempt_t    attempt;
+  // ===========================================================================
+  // Gain integrator
+  // ===========================================================================
+  // Decision-directed and tone updates both land nine edges after the word
+  // that completes them. A start reloads A at the edge after the start word,
+  // ahead of any update landing at the same edge.
+  function void update_gain(longint w);
+    int unsigned        preset = {zone_vga(), 8'd0};
+    logic        [31:0] agc = regs[AddrAgcGain];
+    int                 slot = slot_of(w - LoopDelay);
+
+    vga = gain[15:8];
+    if (!agc_enabled()) begin
+      gain = preset;
+      gain_load_pending = 0;
+      return;
+    end
+    if (gain_load_pending) gain = preset;
+    gain_load_pending = 0;
+    if (w >= LoopDelay) begin
+      if (word_active[slot]) begin
+        gain = sat_u16(longint'(gain) - ((word_gain_sum[slot] * longint'(agc[7:0])) >>> agc[12:8]));
+      end
+      gain = sat_u16(longint'(gain) + word_tone[slot]);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Attempts and acquisition states
+  // ===========================================================================
+  function void sequence_word(longint w, longint first, bit read_gate, bit servo_gate,
+                              output bit preset_load, output bit loop_load);
+    preset_load = 0;
+    loop_load   = 0;
+
+    // gate events of the open attempt
+    if (current != null) begin
+      if (acq_state == StateWedge) begin
+        if (!read_gate) end_attempt(first, CauseReadEarly);
+        else if (!servo_gate) resume_attempt(w, first);
+      end else if (!read_gate || servo_gate) begin
+        if (read_gate && current.split_bits > 0 && current.suspend < 0) begin
+          current.suspend = first;
+          acq_state = StateWedge;
+          load_word = -1;
+        end else begin
+          end_attempt(first, read_gate ? CauseServoEarly : CauseReadEarly);
+        end
+      end
+    end
+
+    // start
+    if (!read_gate) armed = 1;
+    else if (!servo_gate && armed) preset_load = start_attempt(w);
+
+    // load and loop states
+    if (acq_state == StateLoad && w == load_word) begin
+      do_load(w, first);
+      loop_load = 1;
+    end
+    if (acq_state == StateAcquire && first >= acq_end) acq_state = StateTrack;
+  endfunction
+
+  function void end_attempt(longint index, int cause);
+    current.stop = index;
+    current.stop_cause = cause;
+    current = null;
+    acq_state = StateIdle;
+    load_word = -1;
+  endfunction
+
+  // A resume keeps B, F and A, so its load sets the phase only.
+  function void resume_attempt(longint w, longint first);
+    current.resume = first;
+    start_held = 1;
+    if (preset_mode()) begin
+      acq_state = StatePreset;
+    end else begin
+      acq_state = StateSearch;
+      begin_search(w);
+    end
+  endfunction
+
+  // Returns 1 when the start loads the NCO in preset mode.
+  function bit start_attempt(longint w);
+    logic             [31:0] ctrl = regs[AddrCtrl];
+    logic             [31:0] sync = regs[AddrSyncCtrl];
+    nrc_model_attempt        attempt = new();
+    int                      f                         [ 4];
+    int                      g                         [10];
 
     // The event queue is taken to have room. It holds eight events and tests
     // never queue more than four attempts.
     armed = 0;
-    open  = 1;
-
-    // Without preset mode the NCO keeps flywheeling, since the timing loop
-    // that would load it is not built. The preset phase uses the clamped step.
-    if (ctrl[4]) begin
-      step_word = clamp_step(regs[AddrZoneStep+16*ctrl[3:0]]);
-      phase = int'((longint'(regs[AddrPhasePreset][15:0]) * step_word) >> 16);
-    end
-
     attempt.start = bits_produced;
-    attempt.stop = -1;
-    attempt.servo_end = 0;
     attempt.sector_bits = regs[AddrSectorBits];
+    attempt.split_bits = regs[AddrSplitBits];
     attempt.pattern = regs[AddrSyncPattern];
     // LENGTH outside 8 to 32 has no defined behaviour and is clamped.
     attempt.length = int'(sync[5:0]);
@@ -315,8 +699,154 @@ class nrc_model;
     attempt.win_lo = regs[AddrSyncWin][15:0];
     attempt.win_hi = regs[AddrSyncWin][31:16];
     attempts.push_back(attempt);
+    current = attempt;
+
+    start_held = freq_valid && !ctrl[5];
+    lock_count = 0;
+    lock_sum = 0;
+    lock_done = 0;
+    load_word = -1;
+
+    // Preset mode runs the NCO at the zone step, so the loop's base follows it.
+    if (ctrl[4]) begin
+      acq_state = StatePreset;
+      base_next = zone_step();
+      base_pending = 1;
+      freq_clear_pending = 1;
+      gain_load_pending = !start_held;
+      return 1;
+    end
+
+    acq_state = StateSearch;
+    begin_search(w);
+    target_now(f);
+    taps_now(g);
+    required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
+    if (!start_held) begin
+      base_next = zone_step();
+      base_pending = 1;
+      freq_clear_pending = 1;
+      gain_load_pending = 1;
+    end
+    return 0;
   endfunction
 
+  // ===========================================================================
+  // Preamble correlator
+  // ===========================================================================
+  function void begin_search(longint w);
+    search_sample = 8 * w;
+    window_fill = 0;
+    window_re = 0;
+    window_im = 0;
+    windows_done = 0;
+    hits = 0;
+    psi_history.delete();
+    first_history.delete();
+  endfunction
+
+  function void correlate(longint w);
+    int unsigned tone_inc = zone_field(AddrZoneTone) & 32'h00FF_FFFF;
+    int          size = window_size_now();
+    int          count = window_count();
+    int unsigned thresh = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
+    longint      magnitude;
+    int          psi;
+    bit          hit;
+    int          timeout;
+
+    if (window_fill == 0) window_size = size;
+    for (int k = 0; k < 8; k++) begin
+      longint n = 8 * w + k;
+      int     xd = 4 * samples_now[k] - (dc_back[1] >>> 8);
+      int     index = int'((((n - search_sample) * tone_inc) >> 16) & 255);
+      window_re += xd * nrc_ref_acq::tone(index);
+      window_im -= xd * nrc_ref_acq::tone((index - 64) & 255);
+    end
+    window_fill += 8;
+    if (window_fill < window_size) return;
+
+    // window complete
+    nrc_ref_acq::cordic(window_re, window_im, magnitude, psi);
+    windows_done++;
+    hit  = magnitude >= thresh;
+    hits = hit ? hits + 1 : 0;
+    psi_history.push_back(psi);
+    first_history.push_back(8 * w + 8 - window_size);
+    if (psi_history.size() > 6) begin
+      void'(psi_history.pop_front());
+      void'(first_history.pop_front());
+    end
+    magnitude_last = int'(magnitude);
+    if (hit) begin
+      logic [31:0] agc = regs[AddrAgcGain];
+      longint target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
+      word_tone[slot_of(w)] = ((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24];
+    end
+    window_fill = 0;
+    window_re   = 0;
+    window_im   = 0;
+
+    // found, else timed out
+    if (hits >= count) begin
+      schedule_load(w, count, tone_inc);
+      return;
+    end
+    // PRE_TIMEOUT of zero is taken as one window.
+    timeout = int'(regs[AddrPreTimeout][7:0]);
+    if (timeout == 0) timeout = 1;
+    if (windows_done >= timeout) end_attempt(bits_produced, CauseNoPreamble);
+  endfunction
+
+  function void schedule_load(longint w, int count, int unsigned tone_inc);
+    int     psi         [$];
+    longint first;
+    longint load_sample;
+    longint theta;
+
+    for (int m = 0; m < count; m++) psi.push_back(psi_history[psi_history.size()-count+m]);
+    first = first_history[first_history.size()-count];
+    load_word = w + LoopDelay;
+    load_sample = 8 * load_word;
+    nrc_ref_acq::fit(psi, window_size, first, load_sample, load_sigma, load_psi);
+    theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
+    load_rho = nrc_ref_acq::bit_offset(required, load_psi, int'(theta));
+    load_freq_add = start_held ? 0 : nrc_ref_acq::freq_add(zone_step(), load_sigma, window_size);
+    load_magnitude = magnitude_last;
+    load_windows = count;
+    acq_state = StateLoad;
+  endfunction
+
+  // The load word runs at S from the integrator as it stands. The measured
+  // frequency joins F for the words after it.
+  function void do_load(longint w, longint first);
+    nrc_load_t load;
+
+    load.word = w;
+    load.first_bit = first;
+    load.held = start_held;
+    load.windows = load_windows;
+    load.magnitude = load_magnitude;
+    load.sigma = int'(load_sigma);
+    load.psi = load_psi;
+    load.required = required;
+    load.rho = load_rho;
+    load.freq_add = int'(load_freq_add);
+    load.step = clamp_step(longint'(base) + (freq >>> 8));
+    load.phase = int'((longint'(load_rho) * load.step) >> 16);
+    loads.push_back(load);
+
+    freq_add_pending = load_freq_add;
+    last_load_phase = load.phase;
+    last_load_magnitude = load.magnitude;
+    acq_end = first + regs[AddrAcqBits][15:0];
+    acq_state = StateAcquire;
+    load_word = -1;
+  endfunction
+
+  // ===========================================================================
+  // NCO and datapath
+  // ===========================================================================
   function void advance_nco();
     longint position = phase;
     last_count = 0;
@@ -330,8 +860,15 @@ class nrc_model;
     bits_produced += last_count;
   endfunction
 
-  function void interpolate_held();
-    int window[24];
+  function void interpolate_held(longint w);
+    int            window            [24];
+    longint        phase_sum = 0;
+    longint        gain_sum = 0;
+    longint        error_sum = 0;
+    bit            active;
+    int            slot = slot_of(w);
+    logic   [31:0] gains;
+
     for (int k = 0; k < 8; k++) begin
       window[k] = samples_older[k];
       window[8+k] = samples_last[k];
@@ -341,13 +878,52 @@ class nrc_model;
     for (int lane = 0; lane < held_count; lane++) begin
       int y = nrc_ref_interp::y(window, held_index[lane], held_phase[lane], dc_last);
       int z = eq.push(y);
+      int c = slicer.decide(z);
+      int ideal = slicer.unit * c;
       det.push(z);
-      det_words.push_back(words - 1);
+      det_words.push_back(w);
+      phase_sum += z * c_previous - z_previous * c;
+      gain_sum += c * (z - ideal);
+      error_sum += (z > ideal) ? z - ideal : ideal - z;
+      z_previous = z;
+      c_previous = c;
       if (trace_enable) begin
         trace_y.push_back(y);
         trace_z.push_back(z);
-        trace_word.push_back(words - 1);
+        trace_word.push_back(w);
       end
+    end
+
+    // loop terms of the word
+    active = held_read_gate && !held_servo_gate
+        && (held_state == StateAcquire || held_state == StateTrack);
+    gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk);
+    word_active[slot] = active;
+    word_phase_sum[slot] = active ? phase_sum : 0;
+    word_gain_sum[slot] = active ? gain_sum : 0;
+    word_prop[slot] = active ? (phase_sum * longint'(gains[7:0])) >>> gains[12:8] : 0;
+    word_integ[slot] = active ? (phase_sum * longint'(gains[23:16])) >>> gains[28:24] : 0;
+
+    // loss-of-lock groups
+    if (active && held_state == StateTrack && !lock_done && regs[AddrLockWords][7:0] != 0) begin
+      lock_sum += error_sum;
+      lock_count++;
+      if (lock_count == int'(regs[AddrLockWords][7:0])) begin
+        if (lock_sum > longint'(regs[AddrLockThresh][23:0])) begin
+          lock_done = 1;
+          lock_due = w + LoopDelay;
+          lock_due_owner = held_owner;
+        end
+        lock_count = 0;
+        lock_sum   = 0;
+      end
+    end
+
+    if (log_words && word_log.size() > 0) begin
+      word_log[$].active = active;
+      word_log[$].phase_sum = int'(phase_sum);
+      word_log[$].gain_sum = int'(gain_sum);
+      word_log[$].error_sum = int'(error_sum);
     end
 
     forever begin
@@ -358,6 +934,27 @@ class nrc_model;
       bits_sample.push_back(z);
       bits_word.push_back(det_words.pop_front());
     end
+  endfunction
+
+  function void log_word(longint w, longint first, bit read_gate, bit servo_gate,
+                         int unsigned start_phase);
+    nrc_word_obs_t entry;
+    entry.word = w;
+    entry.first_bit = first;
+    entry.count = last_count;
+    entry.read_gate = read_gate;
+    entry.servo_gate = servo_gate;
+    entry.state = last_state;
+    entry.active = 0;
+    entry.step = step_word;
+    entry.phase = start_phase;
+    entry.phase_sum = 0;
+    entry.gain_sum = 0;
+    entry.error_sum = 0;
+    entry.freq = int'(freq);
+    entry.gain = gain;
+    entry.vga = vga_code();
+    word_log.push_back(entry);
   endfunction
 
   // ===========================================================================
@@ -376,7 +973,7 @@ class nrc_model;
     end
   endfunction
 
-  function bit mark_at(longint index, attempt_t attempt);
+  function bit mark_at(longint index, nrc_model_attempt attempt);
     int distance = 0;
     for (int i = 0; i < attempt.length; i++) begin
       distance += bits_data[index-bits_base+i] != attempt.pattern[attempt.length-1-i];
@@ -384,19 +981,35 @@ class nrc_model;
     return distance <= attempt.tolerance;
   endfunction
 
+  // End of a part: the suspend for the first part, else the attempt end. An
+  // index not yet known is at or after the current NCO count.
+  function bit part_cut(nrc_model_attempt attempt, int part, output longint index,
+                        output int cause);
+    if (part == 0 && attempt.suspend >= 0) begin
+      index = attempt.suspend;
+      cause = CauseServoEarly;
+      return 1;
+    end
+    index = (attempt.stop >= 0) ? attempt.stop : bits_produced;
+    cause = attempt.stop_cause;
+    return attempt.stop >= 0;
+  endfunction
+
   // Lanes outside TKEEP carry zero data and word index -1, and a scoreboard
   // must mask them because the RTL value there is free.
-  function void emit(longint first, int lanes, bit last, bit bad, int cause);
+  function void emit(bit last, bit bad, int cause);
     nrc_exp_beat_t beat;
     beat.data = '0;
     beat.keep = '0;
     for (int i = 0; i < 8; i++) beat.word[i] = -1;
-    for (int i = 0; i < lanes; i++) begin
-      longint offset = first + i - bits_base;
-      beat.data[8*i+:8] = {bits_data[offset], 7'(bits_sample[offset])};
+    foreach (lane_data[i]) begin
+      beat.data[8*i+:8] = {lane_data[i], 7'(lane_sample[i])};
       beat.keep[i] = 1;
-      beat.word[i] = bits_word[offset];
+      beat.word[i] = lane_word[i];
     end
+    lane_data.delete();
+    lane_sample.delete();
+    lane_word.delete();
     beat.sop   = packet_beats == 0;
     beat.last  = last;
     beat.bad   = bad;
@@ -406,93 +1019,127 @@ class nrc_model;
     if (last) begin
       packets_total++;
       if (bad) packets_bad++;
+      freq_valid = !bad;
     end
   endfunction
 
-  function void finish_attempt();
-    void'(attempts.pop_front());
-    head_ready = 0;
-    in_data = 0;
+  function void add_lane(longint index);
+    longint offset = index - bits_base;
+    if (lane_data.size() == 8) emit(0, 0, CauseNone);
+    lane_data.push_back(bits_data[offset]);
+    lane_sample.push_back(bits_sample[offset]);
+    lane_word.push_back(bits_word[offset]);
+    data_last = index;
   endfunction
 
-  // Bits are judged only when decided. An open attempt ends at or after the
-  // current NCO count, which bounds its end index from below.
+  // 0 waits for bits or events, 1 finds a mark at mark_next, 2 misses.
+  function int search_mark(nrc_model_attempt attempt, longint base_index, output int cause);
+    longint cut;
+    int     cut_cause;
+    bit     known;
+    forever begin
+      known = part_cut(attempt, frame_part, cut, cut_cause);
+      if (mark_next > base_index + attempt.win_hi) begin
+        longint full = base_index + attempt.win_hi + attempt.length;
+        if (!known && cut < full) return 0;
+        cause = (known && cut < full) ? cut_cause : CauseSyncMiss;
+        return 2;
+      end
+      if (known && mark_next + attempt.length > cut) begin
+        cause = cut_cause;
+        return 2;
+      end
+      if (decided_end() < mark_next + attempt.length) return 0;
+      drop_before(mark_next);
+      if (mark_at(mark_next, attempt)) return 1;
+      mark_next++;
+    end
+  endfunction
+
+  // 0 waits, 1 delivers the part and its pad, 2 cuts it short.
+  function int run_segment(nrc_model_attempt attempt, output int cause);
+    longint limit = segment_start + segment_bits;
+    longint cut;
+    bit     known = part_cut(attempt, frame_part, cut, cause);
+    while (data_next < limit) begin
+      if (known && data_next >= cut) return 2;
+      if (decided_end() <= data_next) return 0;
+      drop_before(data_next);
+      add_lane(data_next);
+      data_next++;
+    end
+    if (cut < limit + PadBits) return known ? 2 : 0;
+    return 1;
+  endfunction
+
+  function void finish_packet(nrc_model_attempt attempt, bit bad, int cause);
+    if (!bad && attempt.lock >= 0 && data_last >= attempt.lock) begin
+      bad   = 1;
+      cause = CauseLossOfLock;
+    end
+    emit(1, bad, cause);
+    void'(attempts.pop_front());
+    head_ready = 0;
+  endfunction
+
   function void run_framer();
     forever begin
-      attempt_t attempt;
-      bit       ended;
-      longint   stop_low;
-      int       early;
+      nrc_model_attempt attempt;
+      int               result;
+      int               cause;
 
       if (attempts.size() == 0) begin
         drop_before(decided_end());
         return;
       end
       attempt = attempts[0];
-      ended = attempt.stop >= 0;
-      stop_low = ended ? attempt.stop : bits_produced;
-      early = attempt.servo_end ? CauseServoEarly : CauseReadEarly;
 
       if (!head_ready) begin
         head_ready = 1;
-        in_data = 0;
+        frame_phase = FrameSearch;
+        frame_part = 0;
         packet_beats = 0;
+        data_last = -1;
         mark_next = attempt.start + attempt.win_lo;
       end
 
-      // sync search
-      if (!in_data) begin
-        forever begin
-          if (mark_next > attempt.start + attempt.win_hi) begin
-            longint cut = attempt.start + attempt.win_hi + attempt.length;
-            if (!ended && stop_low < cut) return;
-            emit(0, 0, 1, 1, (ended && attempt.stop < cut) ? early : CauseSyncMiss);
-            break;
+      case (frame_phase)
+        FrameSearch: begin
+          longint base_index = (frame_part == 0) ? attempt.start : attempt.resume;
+          result = search_mark(attempt, base_index, cause);
+          if (result == 0) return;
+          if (result == 2) begin
+            finish_packet(attempt, 1, cause);
+            continue;
           end
-          if (ended && mark_next + attempt.length > attempt.stop) begin
-            emit(0, 0, 1, 1, early);
-            break;
-          end
-          if (decided_end() < mark_next + attempt.length) return;
-          drop_before(mark_next);
-          if (mark_at(mark_next, attempt)) begin
-            in_data = 1;
-            data_start = mark_next + attempt.length;
-            data_next = data_start;
-            break;
-          end
-          mark_next++;
+          frame_phase = FrameData;
+          segment_start = mark_next + attempt.length;
+          segment_bits = (frame_part == 0) ? attempt.first_part_bits()
+                                           : attempt.sector_bits - attempt.split_bits;
+          data_next = segment_start;
         end
-        if (!in_data) begin
-          finish_attempt();
-          continue;
-        end
-      end
 
-      // data beats
-      forever begin
-        longint limit = data_start + attempt.sector_bits;
-        bit     known = ended || stop_low >= limit;
-        longint data_end = ended ? ((attempt.stop < limit) ? attempt.stop : limit) : limit;
-        longint data_low = known ? data_end : stop_low;
-
-        drop_before(data_next);
-        if (data_next + 8 < data_low) begin
-          if (decided_end() < data_next + 8) return;
-          emit(data_next, 8, 0, 0, CauseNone);
-          data_next += 8;
-        end else if (known) begin
-          bit bad;
-          if (decided_end() < data_end) return;
-          if (!ended && stop_low < limit + PadBits) return;
-          bad = ended && attempt.stop < limit + PadBits;
-          emit(data_next, int'(data_end - data_next), 1, bad, early);
-          break;
-        end else begin
-          return;
+        FrameData: begin
+          result = run_segment(attempt, cause);
+          if (result == 0) return;
+          if (result == 2) finish_packet(attempt, 1, cause);
+          else if (frame_part == 0 && attempt.split()) frame_phase = FrameWedge;
+          else finish_packet(attempt, 0, CauseNone);
         end
-      end
-      finish_attempt();
+
+        // An attempt that ends without a wedge after the first part is short.
+        default: begin
+          if (attempt.resume >= 0) begin
+            frame_part  = 1;
+            frame_phase = FrameSearch;
+            mark_next   = attempt.resume + attempt.win_lo;
+          end else if (attempt.stop >= 0) begin
+            finish_packet(attempt, 1, attempt.stop_cause);
+          end else begin
+            return;
+          end
+        end
+      endcase
     end
   endfunction
 

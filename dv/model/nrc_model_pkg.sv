@@ -18,14 +18,29 @@ package nrc_model_pkg;
   localparam int unsigned AddrSyncWin     = 'h01C;
   localparam int unsigned AddrSectorBits  = 'h020;
   localparam int unsigned AddrSplitBits   = 'h024;
+  localparam int unsigned AddrAcqBits     = 'h028;
+  localparam int unsigned AddrPreTimeout  = 'h02C;
+  localparam int unsigned AddrAgcGain     = 'h030;
+  localparam int unsigned AddrLockWords   = 'h034;
+  localparam int unsigned AddrLockThresh  = 'h038;
+  localparam int unsigned AddrPhaseAdj    = 'h03C;
   localparam int unsigned AddrEqTap       = 'h040;
   localparam int unsigned AddrStatus      = 'h080;
   localparam int unsigned AddrNcoStep     = 'h084;
   localparam int unsigned AddrVgaDc       = 'h088;
+  localparam int unsigned AddrFreqInt     = 'h08C;
   localparam int unsigned AddrPackets     = 'h090;
   localparam int unsigned AddrBadPackets  = 'h094;
+  localparam int unsigned AddrLoadPhase   = 'h098;
+  localparam int unsigned AddrLoadMag     = 'h09C;
   localparam int unsigned AddrZoneStep    = 'h100;
-  localparam int unsigned AddrZoneVga     = 'h104;
+  localparam int unsigned AddrZoneCfg     = 'h104;
+  localparam int unsigned AddrZoneTone    = 'h108;
+  localparam int unsigned AddrZoneAcq     = 'h10C;
+  localparam int unsigned AddrZoneTrk     = 'h110;
+  localparam int unsigned AddrZoneThresh  = 'h114;
+  localparam int unsigned AddrZoneTarget  = 'h118;
+  localparam int unsigned ZoneStride      = 32;
 
   localparam logic [31:0] IdValue = 32'h4E52_4443;
   // verilog_format: on
@@ -44,11 +59,24 @@ package nrc_model_pkg;
   localparam int StepMin     = 'h40_0000;
   localparam int StepMax     = 'h90_0000;
   localparam int WordSpan    = 8 << StepFrac;
+  localparam int LoopDelay   = 9;
+  localparam int AngleBits   = 16;
+  localparam int ToneBits    = 24;
 
   localparam int CauseNone       = 0;
+  localparam int CauseNoPreamble = 1;
   localparam int CauseSyncMiss   = 2;
   localparam int CauseReadEarly  = 3;
   localparam int CauseServoEarly = 4;
+  localparam int CauseLossOfLock = 5;
+
+  localparam int StateIdle    = 0;
+  localparam int StatePreset  = 1;
+  localparam int StateSearch  = 2;
+  localparam int StateLoad    = 3;
+  localparam int StateAcquire = 4;
+  localparam int StateTrack   = 5;
+  localparam int StateWedge   = 6;
   // verilog_format: on
 
   // ===========================================================================
@@ -63,6 +91,45 @@ package nrc_model_pkg;
     logic [2:0]  cause;
     longint      word[8];
   } nrc_exp_beat_t;
+
+  // ===========================================================================
+  // Observables of one word, filled in as the word's sums complete
+  // ===========================================================================
+  typedef struct {
+    longint      word;
+    longint      first_bit;
+    int          count;
+    bit          read_gate;
+    bit          servo_gate;
+    int          state;
+    bit          active;
+    int unsigned step;
+    int unsigned phase;
+    int          phase_sum;
+    int          gain_sum;
+    int          error_sum;
+    int          freq;
+    int unsigned gain;
+    logic [7:0]  vga;
+  } nrc_word_obs_t;
+
+  // ===========================================================================
+  // One NCO load from the preamble
+  // ===========================================================================
+  typedef struct {
+    longint      word;
+    longint      first_bit;
+    bit          held;
+    int          windows;
+    int unsigned magnitude;
+    int          sigma;
+    int          psi;
+    int          required;
+    int          rho;
+    int          freq_add;
+    int unsigned step;
+    int unsigned phase;
+  } nrc_load_t;
 
   // ===========================================================================
   // Arithmetic helpers
@@ -87,6 +154,7 @@ package nrc_model_pkg;
 
   `include "nrc_ref_datapath.svh"
   `include "nrc_ref_det.svh"
+  `include "nrc_ref_acq.svh"
   `include "nrc_model.svh"
 
 endpackage

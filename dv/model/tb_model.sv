@@ -12,6 +12,13 @@ module tb_model;
   localparam int MaxBits = 262_144;
   localparam int MaxReports = 100;
 
+  // With PR4 and unit taps the CORDIC gives angle(Ht) = 63738 for (2, 0) and
+  // angle(He) = 16880 for (0, 32), worked through by hand, against the exact 0
+  // and 16384. The required phase is then 0x970A instead of 0xA000, which puts
+  // the load 0.14 bit early. Loop tests cancel it with PHASE_ADJ.
+  localparam int Pr4Required = 'h970A;
+  localparam int PhaseTrim = 'hA000 - Pr4Required;
+
   // ===========================================================================
   // Result bookkeeping
   // ===========================================================================
@@ -450,7 +457,7 @@ module tb_model;
 
     // 1.5 samples per bit cycles 6, 5, 5
     model.reg_write('h004, 32'h0000_0412);
-    model.reg_write('h120, 32'h0060_0000);
+    model.reg_write('h140, 32'h0060_0000);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h60_0000, "loaded step");
     check(model.last_count == 6, "count of the load word");
@@ -476,31 +483,42 @@ module tb_model;
 
     // clamps, preset scaled by the clamped step
     model.step('0, 0, 0);
-    model.reg_write('h120, 32'h0010_0000);
+    model.reg_write('h140, 32'h0010_0000);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h40_0000, "lower clamp");
     check(model.reg_read('h084) == 32'h0040_0000, "NCO_STEP after lower clamp");
     model.step('0, 0, 0);
-    model.reg_write('h120, 32'h00FF_FFFF);
+    model.reg_write('h140, 32'h00FF_FFFF);
     model.reg_write('h008, 32'h0000_8000);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h90_0000, "upper clamp");
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
 
-    // no load without preset mode, and none while the servo gate is high
+    // a loop-mode start sets the base step from the next word on, without a load
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
-    model.reg_write('h120, 32'h0040_0000);
+    model.reg_write('h140, 32'h0040_0000);
     model.step('0, 1, 0);
-    check(model.nco_step() == 'h90_0000, "load without preset mode");
-    model.reg_write('h004, 32'h0000_0412);
+    check(model.nco_step() == 'h90_0000 && model.word_state() == StateSearch,
+          "loop-mode start word keeps its step");
+    previous = model.nco_phase();
     model.step('0, 1, 0);
-    check(model.nco_step() == 'h90_0000, "load without a low read gate");
+    check(model.nco_step() == 'h40_0000, "base step after a loop-mode start");
+    check(model.last_index[0] == int'(previous >> 22), "no phase load at a loop-mode start");
     model.step('0, 0, 0);
+    check(model.nco_step() == 'h40_0000 && model.word_state() == StateIdle, "flywheel at the base");
+
+    // preset mode loads neither with the servo gate high nor without a low read gate
+    model.reg_write('h004, 32'h0000_0412);
+    model.reg_write('h140, 32'h0060_0000);
     model.step('0, 1, 1);
-    check(model.nco_step() == 'h90_0000, "load with servo gate high");
+    check(model.nco_step() == 'h40_0000, "load with servo gate high");
     model.step('0, 1, 0);
-    check(model.nco_step() == 'h40_0000, "load once the servo gate falls");
+    check(model.nco_step() == 'h60_0000 && model.word_state() == StatePreset,
+          "load once the servo gate falls");
+    model.reg_write('h140, 32'h0080_0000);
+    model.step('0, 1, 0);
+    check(model.nco_step() == 'h60_0000, "load without a low read gate");
   endtask
 
   // ===========================================================================
@@ -555,22 +573,76 @@ module tb_model;
     logic [31:0] reset[$];
     logic [31:0] mask[$];
 
-    addr  = '{'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024};
-    reset = '{32'h400, 0, 8, 32'h0010_0701, 0, 16, 32'h0100_0060, 32768, 0};
-    mask  = '{32'h7FF, 32'hFFFF, 32'hF, 32'h001F_7777, '1, 32'h3F3F, '1, 32'hF_FFFF, 32'hF_FFFF};
+    addr = '{
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h030,
+        'h034,
+        'h038,
+        'h03C
+    };
+    reset = '{32'h400, 0, 8, 32'h0010_0701, 0, 16, 32'h0100_0060, 32768, 0, 256, 32, 0, 32, 0, 0};
+    mask = '{
+        32'h7FF,
+        32'hFFFF,
+        32'hF,
+        32'h001F_7777,
+        '1,
+        32'h3F3F,
+        '1,
+        32'hF_FFFF,
+        32'hF_FFFF,
+        32'hFFFF,
+        32'hFF,
+        32'h1FFF_1FFF,
+        32'hFF,
+        32'hFF_FFFF,
+        32'hFFFF
+    };
     for (int i = 0; i < 10; i++) begin
       addr.push_back('h040 + 4 * i);
       reset.push_back((i == 3) ? 32 : 0);
       mask.push_back(32'h3FF);
     end
     for (int z = 0; z < 16; z++) begin
-      addr.push_back('h100 + 16 * z);
+      int unsigned block = 'h100 + 32 * z;
+      addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
-      addr.push_back('h104 + 16 * z);
-      reset.push_back(128);
-      mask.push_back(32'hFF);
+      addr.push_back(block + 'h4);
+      reset.push_back(32'h3080);
+      mask.push_back(32'h71FF);
+      addr.push_back(block + 'h8);
+      reset.push_back(32'(longint'($floor(4194304.0 * (16 + z) / 32.0 + 0.5))));
+      mask.push_back(32'hFF_FFFF);
+      addr.push_back(block + 'hC);
+      reset.push_back(0);
+      mask.push_back(32'h1FFF_1FFF);
+      addr.push_back(block + 'h10);
+      reset.push_back(0);
+      mask.push_back(32'h1FFF_1FFF);
+      addr.push_back(block + 'h14);
+      reset.push_back(0);
+      mask.push_back(32'hFF_FFFF);
+      addr.push_back(block + 'h18);
+      reset.push_back(0);
+      mask.push_back(32'hFF_FFFF);
     end
+
+    // read-only values after reset
+    check(model.reg_read('h084) == 32'h80_0000, "NCO_STEP after reset");
+    check(model.reg_read('h088) == 32'd128, "VGA_DC after reset");
+    check(model.reg_read('h08C) == 0 && model.reg_read('h098) == 0 && model.reg_read('h09C) == 0,
+          "loop registers after reset");
 
     check(model.reg_read('h000) == 32'h4E52_4443, "ID");
     foreach (addr[i]) begin
@@ -589,7 +661,7 @@ module tb_model;
             "pattern in 0x%03h", addr[i]));
     end
     for (int unsigned a = 0; a < 'h1000; a += 4) begin
-      bit mapped = a == 0 || a inside {['h080 : 'h088], ['h090 : 'h094]};
+      bit mapped = a == 0 || a inside {['h080 : 'h09C]};
       foreach (addr[i]) mapped |= addr[i] == a;
       if (!mapped) begin
         model.reg_write(a, '1);
@@ -1004,7 +1076,7 @@ module tb_model;
     preset_mode = 1;
     write_reg('h004, 32'h0000_0013);
     write_reg('h008, 32'h0000_8000);
-    write_reg('h130, 32'h0080_0000);
+    write_reg('h160, 32'h0080_0000);
     write_reg('h010, 32'h000F_7711);
     write_reg('h040, 32);
     write_reg('h044, 32);
@@ -1049,7 +1121,7 @@ module tb_model;
     load_lane = 0;
     preset_mode = 1;
     write_reg('h004, 32'h0000_0215);
-    write_reg('h150, 32'h0040_0000);
+    write_reg('h1A0, 32'h0040_0000);
     write_reg('h010, 32'h000F_0701);
     write_reg('h040, 32);
     write_reg('h04C, 0);
@@ -1120,6 +1192,836 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // CORDIC, reference tone and fit
+  // ===========================================================================
+  task automatic check_cordic();
+    real pi = 3.14159265358979323846;
+    real lsb = 2.0 * pi / 65536.0;
+    real growth = 1.0;
+    int steps[4] = '{8192, 4836, 2555, 1297};
+
+    for (int i = 0; i < 16; i++) growth *= $sqrt(1.0 + $pow(2.0, -2.0 * i));
+    foreach (steps[i]) begin
+      check(nrc_ref_acq::cordic_step(i) == steps[i], $sformatf("CORDIC step %0d", i));
+    end
+    check(nrc_ref_acq::cordic_step(14) == 1 && nrc_ref_acq::cordic_step(15) == 0,
+          "last CORDIC steps");
+
+    // small vectors of the required-phase inputs, where flooring dominates
+    begin
+      longint magnitude;
+      int     angle;
+      nrc_ref_acq::cordic(2, 0, magnitude, angle);
+      check(magnitude == 17 && angle == 63738, $sformatf(
+            "CORDIC of (2, 0): %0d, %0d", magnitude, angle));
+      nrc_ref_acq::cordic(0, 32, magnitude, angle);
+      check(magnitude == 53 && angle == 16880, $sformatf(
+            "CORDIC of (0, 32): %0d, %0d", magnitude, angle));
+      check(nrc_ref_acq::required_phase('{1, 0, -1, 0}, '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0}, 0
+            ) == Pr4Required, "required phase of PR4 with unit taps");
+    end
+
+    // Residual rotation is below one LSB and each table entry is rounded to half
+    // an LSB. Each shift floors by less than one unit, which the later stages
+    // grow by at most the CORDIC gain, so the angle error in LSB falls off as
+    // 16 * growth / (|v| * lsb).
+    for (int trial = 0; trial < 4000; trial++) begin
+      real    angle = 2.0 * pi * real'($urandom_range(65535)) / 65536.0;
+      real    radius = $pow(2.0, 8.0 + 13.0 * real'($urandom_range(1000)) / 1000.0);
+      longint x = longint'($floor(radius * $cos(angle) + 0.5));
+      longint y = longint'($floor(radius * $sin(angle) + 0.5));
+      real    length = $sqrt(real'(x) * real'(x) + real'(y) * real'(y));
+      real    ideal = $atan2(real'(y), real'(x)) / lsb;
+      real    angle_bound = 9.5 + 16.0 * growth / (length * lsb);
+      real    magnitude_bound = 2.0 + 24.0 * growth + 1e-6 * growth * length;
+      longint magnitude;
+      int     got;
+      real    difference;
+
+      if (trial < 8) begin
+        x = (trial[0] ? -1 : 1) * ((trial < 4) ? 100_000 : 0);
+        y = (trial[1] ? -1 : 1) * ((trial >= 2) ? 100_000 : 0);
+        length = $sqrt(real'(x) * real'(x) + real'(y) * real'(y));
+        ideal = $atan2(real'(y), real'(x)) / lsb;
+        angle_bound = 9.5 + 16.0 * growth / (length * lsb);
+      end
+      nrc_ref_acq::cordic(x, y, magnitude, got);
+      difference = real'(got) - ideal;
+      difference -= 65536.0 * $floor(difference / 65536.0 + 0.5);
+      check(difference <= angle_bound && difference >= -angle_bound, $sformatf(
+            "CORDIC angle of (%0d, %0d) is %0d, atan2 gives %.1f", x, y, got, ideal));
+      difference = real'(magnitude) - growth * length;
+      check(difference <= magnitude_bound && difference >= -magnitude_bound, $sformatf(
+            "CORDIC magnitude of (%0d, %0d) is %0d, expected %.1f", x, y, magnitude, growth * length
+            ));
+    end
+  endtask
+
+  task automatic check_tone_table();
+    real pi = 3.14159265358979323846;
+    int known[8] = '{127, 126, 90, 0, -127, 0, 90, 117};
+    int index[8] = '{0, 4, 32, 64, 128, 192, 224, 16};
+
+    foreach (known[i]) begin
+      check(nrc_ref_acq::tone(index[i]) == known[i], $sformatf("tone entry %0d", index[i]));
+    end
+    for (int k = 0; k < 256; k++) begin
+      real exact = 127.0 * $cos(2.0 * pi * real'(k) / 256.0);
+      int  entry = nrc_ref_acq::tone(k);
+      check(real'(entry) - exact <= 0.5 && exact - real'(entry) < 0.5, $sformatf(
+            "tone entry %0d is %0d for %.3f", k, entry, exact));
+      check(entry == nrc_ref_acq::tone((256 - k) & 255), $sformatf("tone entry %0d even", k));
+      if (k <= 128) begin
+        check(entry == -nrc_ref_acq::tone(128 - k), $sformatf("tone entry %0d odd", k));
+      end
+    end
+  endtask
+
+  // Expected values below were worked out by hand from the fit formulas.
+  task automatic check_fit();
+    int     psi      [$];
+    longint sigma;
+    int     psi_load;
+    longint slope    [5] = '{65536, 16384, 6554, 3277, 1872};
+    longint mean     [5] = '{32768, 21845, 16384, 13107, 10923};
+
+    for (int w = 2; w <= 6; w++) begin
+      check(nrc_ref_acq::fit_slope_weight(w) == slope[w-2], $sformatf("RW for W = %0d", w));
+      check(nrc_ref_acq::fit_mean_weight(w) == mean[w-2], $sformatf("VW for W = %0d", w));
+    end
+
+    psi = '{100, 300, 500};
+    nrc_ref_acq::fit(psi, 16, 0, 112, sigma, psi_load);
+    check(sigma == 200 && psi_load == 1399, $sformatf(
+          "rising fit: sigma %0d, psi %0d", sigma, psi_load));
+
+    psi = '{'h0010, 'hFF10, 'hFE10, 'hFD10};
+    nrc_ref_acq::fit(psi, 32, 800, 1000, sigma, psi_load);
+    check(sigma == -257 && psi_load == 64075, $sformatf(
+          "falling fit across zero: sigma %0d, psi %0d", sigma, psi_load));
+
+    psi = '{65000, 500};
+    nrc_ref_acq::fit(psi, 16, 64, 200, sigma, psi_load);
+    check(sigma == 1036 && psi_load == 7752, $sformatf(
+          "two-window fit: sigma %0d, psi %0d", sigma, psi_load));
+
+    psi = '{0, 10, 20, 30, 40};
+    nrc_ref_acq::fit(psi, 16, 0, 100, sigma, psi_load);
+    check(sigma == 10 && psi_load == 56, $sformatf(
+          "five-window fit: sigma %0d, psi %0d", sigma, psi_load));
+
+    psi = '{1234, 1234, 1234, 1234, 1234, 1234};
+    nrc_ref_acq::fit(psi, 32, 0, 5000, sigma, psi_load);
+    check(sigma == 0 && psi_load == 1234, "flat fit");
+
+    // 100/65536 cycles per 16-sample window at 2.0 samples per bit
+    check(nrc_ref_acq::freq_add(32'h80_0000, 100, 16) == -1638400, "frequency from the slope");
+    check(nrc_ref_acq::freq_add(32'h80_0000, -100, 32) == 819200, "frequency, 32-sample windows");
+    check(nrc_ref_acq::bit_offset('hA000, 'h1000, 'h12_3456) == 'hF730, "bit offset");
+  endtask
+
+  // ===========================================================================
+  // Closed-loop medium, a raised-cosine PR4 signal on a written bit grid
+  // ===========================================================================
+  class rc_track;
+    real origin;
+    real period;
+    real from_time;
+    real to_time;
+    real amplitude;
+    bit nrz[$];
+    bit data[$];
+
+    function new(real origin, real period);
+      this.origin = origin;
+      this.period = period;
+      from_time = origin;
+      to_time = 1.0e12;
+      amplitude = 8.0;
+    endfunction
+
+    static function real pulse(real x);
+      real pi = 3.14159265358979323846;
+      real beta = 0.3;
+      real rolloff = 2.0 * beta * x;
+      real sinc;
+      if (x > -1.0e-9 && x < 1.0e-9) return 1.0;
+      sinc = $sin(pi * x) / (pi * x);
+      if (rolloff * rolloff > 0.999999 && rolloff * rolloff < 1.000001) return sinc * pi / 4.0;
+      return sinc * $cos(pi * beta * x) / (1.0 - rolloff * rolloff);
+    endfunction
+
+    function int level(int j);
+      if (j < 0 || j >= nrz.size()) return -1;
+      return nrz[j] ? 1 : -1;
+    endfunction
+
+    function real value(real t);
+      real x;
+      real total = 0.0;
+      int  centre;
+      if (t < from_time || t >= to_time) return 0.0;
+      x = (t - origin) / period;
+      centre = int'($floor(x));
+      for (int j = centre - 24; j <= centre + 25; j++) begin
+        if (j < 0 || j > nrz.size() + 2) continue;
+        total += real'(level(j) - level(j - 2)) * pulse(x - real'(j));
+      end
+      return amplitude * total;
+    endfunction
+
+    // preamble written as NRZ, the rest through the 1+D^2 precoder
+    function void write_preamble(int bits);
+      for (int i = 0; i < bits; i++) nrz.push_back((i % 4) < 2);
+    endfunction
+
+    function void write_bit(bit d);
+      int n = nrz.size();
+      nrz.push_back(d ^ ((n >= 2) ? nrz[n-2] : 1'b0));
+    endfunction
+
+    function void write_mark(logic [31:0] mark, int length);
+      for (int i = length - 1; i >= 0; i--) write_bit(mark[i]);
+    endfunction
+
+    function void write_data(int bits, bit keep);
+      repeat (bits) begin
+        bit d = 1'($urandom_range(1));
+        if (keep) data.push_back(d);
+        write_bit(d);
+      end
+    endfunction
+
+    // position in samples to bit-grid error in bits, within half a bit
+    function real bit_error(real position);
+      real x = (position - origin) / period;
+      return x - $floor(x + 0.5);
+    endfunction
+
+    function real time_of(int j);
+      return origin + real'(j) * period;
+    endfunction
+  endclass
+
+  localparam logic [31:0] Mark = 32'h0000_B38F;
+  localparam real StepUnit = 4194304.0;
+
+  rc_track tracks      [$];
+  int      codes       [$];
+  real     medium_gain;
+  real     noise_from;
+  longint  driven;
+
+  function automatic real zone_period(int zone);
+    return real'(nrc_model::zone_step_reset(zone)) / StepUnit;
+  endfunction
+
+  function automatic void start_medium();
+    model = new();
+    model.log_words = 1;
+    model.trace_enable = 1;
+    tracks.delete();
+    codes.delete();
+    medium_gain = 1.0;
+    noise_from = 1.0e12;
+    driven = 0;
+  endfunction
+
+  // AFE: word w sees the code shown after edge w - 4
+  function automatic logic [47:0] medium_word(longint w);
+    logic [47:0] adc;
+    int          code = (w >= 4) ? codes[w-4] : 128;
+    real         gain = medium_gain * $pow(2.0, (real'(code) - 128.0) / 32.0);
+    for (int k = 0; k < 8; k++) begin
+      real t = real'(8 * w + k);
+      real value = 0.0;
+      int  sample;
+      foreach (tracks[i]) value += tracks[i].value(t);
+      if (t >= noise_from) value = real'($urandom_range(63)) - 32.0;
+      sample = int'($floor(value * gain + 0.5));
+      if (sample > 31) sample = 31;
+      if (sample < -32) sample = -32;
+      adc[6*k+:6] = 6'(sample);
+    end
+    return adc;
+  endfunction
+
+  task automatic drive_medium(longint count, bit read_gate, bit servo_gate);
+    repeat (count) begin
+      model.step(medium_word(driven), read_gate, servo_gate);
+      codes.push_back(int'(model.vga_code()));
+      driven++;
+      #1;
+    end
+  endtask
+
+  // zone in loop mode, PR4 with U = 8 and identity taps, 1+D^2
+  function automatic void setup_loop(int zone, bit win32, int count, int thresh,
+                                     logic [31:0] acq_gains, logic [31:0] trk_gains);
+    int unsigned block = 'h100 + 32 * zone;
+    model.reg_write('h004, 32'h0000_0400 | zone);
+    model.reg_write('h010, 32'h0008_0701);
+    model.reg_write('h014, Mark);
+    model.reg_write('h02C, 64);
+    model.reg_write('h038, 32'hFF_FFFF);
+    model.reg_write('h03C, PhaseTrim);
+    model.reg_write(block + 'h4, 32'h80 | (32'(win32) << 8) | (32'(count) << 12));
+    model.reg_write(block + 'hC, acq_gains);
+    model.reg_write(block + 'h10, trk_gains);
+    model.reg_write(block + 'h14, thresh);
+  endfunction
+
+  function automatic real first_bit_error(rc_track track, nrc_word_obs_t entry);
+    return track.bit_error(8.0 * real'(entry.word) + real'(entry.phase) / StepUnit);
+  endfunction
+
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // data bits of the packets in model.beats, with the packet outcome
+  function automatic void packet_bits(int packet, output bit bits[$], output bit bad,
+                                      output int cause);
+    int seen = 0;
+    bits.delete();
+    bad   = 0;
+    cause = 0;
+    foreach (model.beats[i]) begin
+      nrc_exp_beat_t beat = model.beats[i];
+      if (seen == packet) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          if (beat.keep[lane]) bits.push_back(beat.data[8*lane+7]);
+        end
+        if (beat.last) begin
+          bad   = beat.bad;
+          cause = beat.cause;
+        end
+      end
+      if (beat.last) seen++;
+    end
+  endfunction
+
+  function automatic int packets_in_model();
+    int count = 0;
+    foreach (model.beats[i]) count += model.beats[i].last;
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Load from a noiseless preamble
+  // ===========================================================================
+  // The correlator leaves the tone's image at minus the signal frequency in
+  // each window, and ADC rounding adds phase noise (three sigma here). The fit
+  // carries the window error into the slope and out to the load word.
+  function automatic void fit_bounds(int zone, real period, int size, int count, longint distance,
+                                     output real phase_bound, output real step_bound);
+    real pi = 3.14159265358979323846;
+    real both = 1.0 / (4.0 * period) + real'(16 + zone) / 128.0;
+    real image = abs_real($sin(pi * size * both) / $sin(pi * both)) / real'(size);
+    real amplitude = 4.0 * 8.0 * 2.0 * $sqrt(2.0);
+    real rounding = 3.0 * (4.0 / $sqrt(12.0)) / (amplitude * $sqrt(real'(size) / 2.0));
+    real window = ($asin((image < 1.0) ? image : 1.0) + rounding) / (2.0 * pi);
+    real spread = 0.0;
+    real slope;
+
+    for (int m = 0; m < count; m++) spread += abs_real(real'(2 * m - count + 1));
+    slope = 6.0 * spread / real'(count * (count * count - 1));
+    phase_bound = 4.0 * window * (1.0 + slope * real'(distance) / real'(size)) + 0.01;
+    step_bound = 4.0 * period * period * window * slope / real'(size) + 0.0002;
+  endfunction
+
+  task automatic check_preamble_load(int zone, bit win32, int count, real offset, real fraction,
+                                     int preamble_bits);
+    real period = zone_period(zone) * (1.0 + offset);
+    int size = win32 ? 32 : 16;
+    int start = 40;
+    longint load_word = start + count * size / 8 - 1 + 9;
+    string label;
+    rc_track track;
+    nrc_load_t load;
+    real error;
+    real step_error;
+    real freq_error;
+    int thresh = 20 * size * 127;
+    longint read_end;
+    real bias;
+    real phase_bound;
+    real step_bound;
+
+    label = $sformatf("zone %0d, %0d windows of %0d, offset %.4f, phase %.2f", zone, count, size,
+                      offset, fraction);
+    start_medium();
+    setup_loop(zone, win32, count, thresh, 0, 0);
+    model.reg_write('h03C, 0);
+    track = new(8.0 * start - (4.0 + fraction) * period, period);
+    track.write_preamble(preamble_bits);
+    track.write_mark(Mark, 16);
+    track.write_data(600, 1);
+    tracks.push_back(track);
+
+    drive_medium(start, 0, 0);
+    drive_medium(int'((preamble_bits + 600) * period / 8.0), 1, 0);
+    read_end = driven;
+    drive_medium(20, 0, 0);
+
+    check(model.loads.size() == 1, $sformatf("%s: %0d loads", label, model.loads.size()));
+    if (model.loads.size() == 0) return;
+    load = model.loads[0];
+    check(load.word == load_word && !load.held, $sformatf(
+          "%s: load on word %0d, expected %0d", label, load.word, load_word));
+
+    // word states from the window arithmetic
+    for (longint w = start - 1; w < read_end; w++) begin
+      nrc_word_obs_t entry = model.word_log[w];
+      int expected = StateTrack;
+      if (w < start) expected = StateIdle;
+      else if (w <= start + count * size / 8 - 1) expected = StateSearch;
+      else if (w < load_word) expected = StateLoad;
+      else if (entry.first_bit < load.first_bit + 256) expected = StateAcquire;
+      check(entry.state == expected, $sformatf(
+            "%s: word %0d in state %0d, expected %0d", label, w, entry.state, expected));
+    end
+
+    // phase of the first loaded bit and the loaded frequency
+    bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
+    fit_bounds(zone, period, size, count, 8 * (load_word - start) - size * count / 2, phase_bound,
+               step_bound);
+    error = first_bit_error(track, model.word_log[load_word]);
+    step_error = real'(model.word_log[load_word+1].step) / StepUnit - period;
+    freq_error = (real'(load.freq_add) / 1073741824.0) - (period - zone_period(zone));
+    $display("[tb_model] load %s: phase error %.4f bit (bound %.4f), step error %.5f (bound %.5f)",
+             label, error - bias, phase_bound, step_error, step_bound);
+    check(load.required == Pr4Required, $sformatf("%s: required phase 0x%h", label, load.required));
+    check(abs_real(error - bias) < phase_bound, $sformatf(
+          "%s: loaded phase off by %.4f bit", label, error - bias));
+    check(load.step == nrc_model::zone_step_reset(zone), $sformatf(
+          "%s: load word at step 0x%h", label, load.step));
+    check(abs_real(step_error) < step_bound, $sformatf(
+          "%s: step after the load off by %.5f sample", label, step_error));
+    check(abs_real(freq_error) < step_bound, $sformatf(
+          "%s: loaded frequency off by %.5f sample", label, freq_error));
+    check(model.reg_read('h098) == load.phase, $sformatf("%s: LOAD_PHASE", label));
+    check(model.reg_read('h09C) == load.magnitude && load.magnitude >= thresh, $sformatf(
+          "%s: LOAD_MAG", label));
+  endtask
+
+  task automatic check_preamble_loads();
+    check_preamble_load(0, 0, 3, 0.0, 0.0, 128);
+    check_preamble_load(0, 0, 3, 0.004, 0.37, 128);
+    check_preamble_load(0, 0, 2, -0.004, 0.81, 128);
+    check_preamble_load(4, 0, 4, 0.003, 0.52, 128);
+    check_preamble_load(10, 0, 3, -0.002, 0.13, 128);
+    check_preamble_load(15, 0, 3, 0.004, 0.66, 128);
+    check_preamble_load(0, 1, 6, 0.004, 0.25, 320);
+    check_preamble_load(7, 1, 5, -0.004, 0.91, 400);
+
+    // a preamble at exactly half a bit loads P = S/2
+    begin
+      int required = nrc_ref_acq::required_phase(
+          '{1, 0, -1, 0}, '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0}, 0
+      );
+      int rho = nrc_ref_acq::bit_offset(required, (required - 'h2000) & 'hFFFF, 0);
+      check(rho == 'h8000 && ((longint'(rho) * 'h80_0000) >> 16) == 'h40_0000,
+            "half-bit preamble loads half the step");
+    end
+  endtask
+
+  // ===========================================================================
+  // Phase tracking after a load put a sixteenth of a bit late
+  // ===========================================================================
+  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK
+  function automatic logic [31:0] loop_gains(int kp, int ep, int ki, int ei);
+    return (32'(ei) << 24) | (32'(ki) << 16) | (32'(ep) << 8) | 32'(kp);
+  endfunction
+
+  localparam logic [31:0] AcqGains = loop_gains(128, 0, 128, 0);
+  localparam logic [31:0] TrkGains = loop_gains(64, 0, 32, 0);
+
+  task automatic run_tracking(logic [31:0] acq_gains, logic [31:0] trk_gains, real offset,
+                              output real initial_error, output real final_error);
+    real       period = zone_period(0) * (1.0 + offset);
+    int        start = 30;
+    int        data_words;
+    rc_track   track;
+    nrc_load_t load;
+    longint    last_word;
+    int        words_counted = 0;
+
+    start_medium();
+    setup_loop(0, 0, 3, 20 * 16 * 127, acq_gains, trk_gains);
+    model.reg_write('h03C, PhaseTrim + 'h400);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(4000, 1);
+    tracks.push_back(track);
+
+    data_words = int'(3900 * period / 8.0);
+    drive_medium(start, 0, 0);
+    drive_medium(data_words, 1, 0);
+    last_word = driven - 1;
+    drive_medium(20, 0, 0);
+
+    initial_error = 1.0;
+    final_error   = 1.0;
+    if (model.loads.size() != 1) return;
+    load = model.loads[0];
+    initial_error = first_bit_error(track, model.word_log[load.word]);
+    final_error = 0.0;
+    for (longint w = last_word - 100; w < last_word; w++) begin
+      final_error += abs_real(first_bit_error(track, model.word_log[w]));
+      words_counted++;
+    end
+    final_error /= words_counted;
+  endtask
+
+  task automatic check_tracking();
+    real initial_error;
+    real final_error;
+    real idle_initial;
+    real idle_final;
+
+    run_tracking(0, 0, 0.0, idle_initial, idle_final);
+    run_tracking(AcqGains, TrkGains, 0.002, initial_error, final_error);
+    $display("[tb_model] tracking: %.4f bit at the load, %.4f at the end (%.4f without gains)",
+             initial_error, final_error, idle_final);
+    check(abs_real(initial_error - 0.0625) < 0.03, $sformatf(
+          "load a sixteenth of a bit late is %.4f bit off", initial_error));
+    check(idle_final > 0.04, $sformatf("phase error without loop gains fell to %.4f", idle_final));
+    check(final_error < 0.02 && final_error < abs_real(initial_error) / 2.0, $sformatf(
+          "phase error went from %.4f to %.4f bit", initial_error, final_error));
+  endtask
+
+  // ===========================================================================
+  // Loss of lock on an input that turns to noise
+  // ===========================================================================
+  task automatic check_loss_of_lock();
+    real       period = zone_period(0);
+    int        start = 30;
+    int        lock_words = 8;
+    int        thresh = 150;
+    int        levels                  [$];
+    rc_track   track;
+    nrc_load_t load;
+    longint    group_last = -1;
+    longint    expected = -1;
+    longint    error_of_word           [longint];
+    int        count = 0;
+    longint    sum = 0;
+    bit        bits                    [$];
+    bit        bad;
+    int        cause;
+    int        wrong = 0;
+
+    start_medium();
+    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    model.reg_write('h020, 2000);
+    model.reg_write('h034, lock_words);
+    model.reg_write('h038, thresh);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(2000, 1);
+    track.write_data(40, 0);
+    tracks.push_back(track);
+    noise_from = track.time_of(128 + 16 + 1200);
+
+    drive_medium(start, 0, 0);
+    drive_medium(int'((128 + 16 + 2080) * period / 8.0), 1, 0);
+    drive_medium(100, 0, 0);
+
+    // slicer levels of PR4
+    levels = '{-2, 0, 2};
+    foreach (model.trace_z[j]) begin
+      int z = model.trace_z[j];
+      int c = levels[0];
+      int e;
+      for (int i = 1; i < 3; i++) if (2 * z >= 8 * (levels[i-1] + levels[i])) c = levels[i];
+      e = z - 8 * c;
+      if (!error_of_word.exists(model.trace_word[j])) error_of_word[model.trace_word[j]] = 0;
+      error_of_word[model.trace_word[j]] += (e < 0) ? -e : e;
+    end
+
+    // groups of active Track words from the first word at ACQ_BITS after the load
+    check(model.loads.size() == 1, "loss of lock: one load");
+    if (model.loads.size() != 1) return;
+    load = model.loads[0];
+    foreach (model.word_log[w]) begin
+      nrc_word_obs_t entry = model.word_log[w];
+      if (w < load.word || !entry.read_gate || entry.servo_gate) continue;
+      if (entry.first_bit < load.first_bit + 256) continue;
+      if (error_of_word.exists(w)) sum += error_of_word[w];
+      count++;
+      if (count == lock_words) begin
+        if (sum > thresh) begin
+          group_last = w;
+          break;
+        end
+        count = 0;
+        sum   = 0;
+      end
+    end
+    check(group_last >= 0, "loss of lock: no group over the threshold");
+    if (group_last < 0) return;
+    expected = model.word_log[group_last+9].first_bit;
+    check(8.0 * (group_last + 1) > noise_from && 8.0 * (group_last - 2 * lock_words) < noise_from,
+          $sformatf(
+          "loss of lock: group ending on word %0d is not where the noise starts", group_last));
+    check(model.lock_events.size() == 1 && model.lock_events[0] == expected, $sformatf(
+          "loss of lock at %0d, expected %0d",
+          (model.lock_events.size() > 0) ? model.lock_events[0] : -1,
+          expected
+          ));
+
+    packet_bits(0, bits, bad, cause);
+    check(bits.size() == 2000 && bad && cause == CauseLossOfLock, $sformatf(
+          "loss of lock: packet of %0d bits, bad %0d, cause %0d", bits.size(), bad, cause));
+    for (int j = 0; j < 1100 && j < bits.size(); j++) wrong += bits[j] != track.data[j];
+    check(wrong == 0, $sformatf("loss of lock: %0d wrong bits before the noise", wrong));
+  endtask
+
+  // ===========================================================================
+  // Preamble timeout
+  // ===========================================================================
+  task automatic check_no_preamble();
+    int start = 20;
+    bit bits[$];
+    bit bad;
+    int cause;
+
+    start_medium();
+    setup_loop(0, 0, 3, 'hFF_FFFF, 0, 0);
+    model.reg_write('h02C, 5);
+    drive_medium(start, 0, 0);
+    drive_medium(5, 1, 0);
+    check(model.reg_read('h080) == 32'h21, $sformatf(
+          "STATUS in Search is 0x%h", model.reg_read('h080)));
+    drive_medium(55, 1, 0);
+
+    for (int w = start; w < start + 12; w++) begin
+      int expected = (w < start + 10) ? StateSearch : StateIdle;
+      check(model.word_log[w].state == expected, $sformatf(
+            "timeout: word %0d in state %0d, expected %0d", w, model.word_log[w].state, expected));
+    end
+    check(!model.attempt_open() && model.state() == StateIdle, "timeout: attempt still open");
+    check(packets_in_model() == 1, $sformatf("timeout: %0d packets", packets_in_model()));
+    packet_bits(0, bits, bad, cause);
+    check(
+        bits.size() == 0 && bad && cause == CauseNoPreamble && model.beats[0].sop
+          && model.beats[0].last && model.beats[0].keep == 0,
+        $sformatf("timeout: packet of %0d bits, cause %0d", bits.size(), cause));
+
+    // a timeout after the sync window is a sync miss
+    drive_medium(10, 0, 0);
+    model.reg_write('h02C, 100);
+    drive_medium(260, 1, 0);
+    drive_medium(40, 0, 0);
+    check(packets_in_model() == 2, $sformatf("late timeout: %0d packets", packets_in_model()));
+    packet_bits(1, bits, bad, cause);
+    check(bits.size() == 0 && bad && cause == CauseSyncMiss, $sformatf(
+          "late timeout: cause %0d", cause));
+    for (int w = start + 70; w < start + 70 + 200; w++) begin
+      check(model.word_log[w].state == StateSearch, $sformatf(
+            "late timeout: word %0d left Search", w));
+    end
+    check(model.word_log[start+70+200].state == StateIdle,
+          "late timeout: no Idle after 100 windows");
+  endtask
+
+  // ===========================================================================
+  // Split sector, resumed at a new phase with a phase-only load
+  // ===========================================================================
+  task automatic check_split_sector();
+    real     period = zone_period(0) * 1.003;
+    int      start = 30;
+    int      servo_word = start + 160;
+    int      resume_word = servo_word + 25;
+    rc_track first_part;
+    rc_track second_part;
+    bit      bits                            [$];
+    bit      bad;
+    int      cause;
+    int      wrong = 0;
+    real     error;
+
+    start_medium();
+    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    model.reg_write('h020, 1000);
+    model.reg_write('h024, 403);
+
+    first_part = new(8.0 * start - 4.4 * period, period);
+    first_part.write_preamble(128);
+    first_part.write_mark(Mark, 16);
+    first_part.write_data(403, 1);
+    first_part.write_data(120, 0);
+    first_part.to_time = 8.0 * servo_word;
+    second_part = new(8.0 * resume_word - 3.7 * period, period);
+    second_part.write_preamble(128);
+    second_part.write_mark(Mark, 16);
+    second_part.write_data(597, 1);
+    second_part.write_data(40, 0);
+    tracks.push_back(first_part);
+    tracks.push_back(second_part);
+
+    drive_medium(start, 0, 0);
+    drive_medium(servo_word - start, 1, 0);
+    drive_medium(resume_word - servo_word, 1, 1);
+    drive_medium(int'((128 + 16 + 597 + 40) * period / 8.0), 1, 0);
+    drive_medium(100, 0, 0);
+
+    check(packets_in_model() == 1, $sformatf("split: %0d packets", packets_in_model()));
+    packet_bits(0, bits, bad, cause);
+    check(bits.size() == 1000 && !bad, $sformatf(
+          "split: %0d bits, bad %0d, cause %0d", bits.size(), bad, cause));
+    for (int j = 0; j < bits.size(); j++) begin
+      wrong += bits[j] != ((j < 403) ? first_part.data[j] : second_part.data[j-403]);
+    end
+    check(wrong == 0, $sformatf("split: %0d wrong bits", wrong));
+    foreach (model.beats[i]) begin
+      check(model.beats[i].last || model.beats[i].keep == 8'hFF, $sformatf(
+            "split: beat %0d has TKEEP 0x%h", i, model.beats[i].keep));
+    end
+
+    check(model.loads.size() == 2, $sformatf("split: %0d loads", model.loads.size()));
+    if (model.loads.size() != 2) return;
+    check(!model.loads[0].held && model.loads[1].held && model.loads[1].freq_add == 0,
+          "split: resume load is not phase only");
+    check(model.loads[1].word == resume_word + 5 + 9, $sformatf(
+          "split: resume load on word %0d", model.loads[1].word));
+    for (int w = servo_word; w < resume_word; w++) begin
+      check(model.word_log[w].state == StateWedge && !model.word_log[w].active, $sformatf(
+            "split: word %0d not in Wedge", w));
+    end
+    error = first_bit_error(second_part, model.word_log[model.loads[1].word]);
+    check(abs_real(error) < 0.03, $sformatf("split: resumed phase off by %.4f bit", error));
+  endtask
+
+  // ===========================================================================
+  // Held frequency between sectors
+  // ===========================================================================
+  task automatic read_sector(real period, int gap, int data_bits, int read_bits);
+    rc_track track = new(8.0 * (driven + gap) - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(data_bits, 1);
+    track.write_data(40, 0);
+    track.to_time = track.time_of(128 + 16 + data_bits + 40);
+    tracks.push_back(track);
+    drive_medium(gap, 0, 0);
+    drive_medium(int'((128 + 16 + read_bits) * period / 8.0), 1, 0);
+  endtask
+
+  task automatic check_held_frequency();
+    real period = zone_period(2) * 0.997;
+    bit bits[$];
+    bit bad;
+    int cause;
+    bit expected[7] = '{0, 1, 0, 1, 0, 0, 1};
+
+    start_medium();
+    setup_loop(2, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    model.reg_write('h020, 300);
+
+    // fresh, held, forced by PRESET_ON_READ, held but cut short
+    read_sector(period, 40, 300, 340);
+    read_sector(period, 100, 300, 340);
+    drive_medium(100, 0, 0);
+    model.reg_write('h004, 32'h0000_0422);
+    read_sector(period, 0, 300, 340);
+    drive_medium(100, 0, 0);
+    model.reg_write('h004, 32'h0000_0402);
+    check(model.reg_read('h080) == 32'h80, $sformatf(
+          "STATUS after good packets is 0x%h", model.reg_read('h080)));
+    read_sector(period, 0, 300, 200);
+    drive_medium(100, 0, 0);
+    check(!model.freq_valid && model.reg_read('h080) == 0,
+          "frequency still valid after a bad packet");
+
+    // fresh after the bad packet, fresh after a zone change, then held
+    read_sector(period, 0, 300, 340);
+    drive_medium(100, 0, 0);
+    check(model.freq_valid, "frequency not valid after a good packet");
+    model.reg_write('h004, 32'h0000_0403);
+    model.reg_write('h004, 32'h0000_0402);
+    check(!model.freq_valid, "frequency still valid after a zone change");
+    read_sector(period, 0, 300, 340);
+    read_sector(period, 100, 300, 340);
+    drive_medium(100, 0, 0);
+
+    check(model.loads.size() == 7, $sformatf("held frequency: %0d loads", model.loads.size()));
+    for (int i = 0; i < 7 && i < model.loads.size(); i++) begin
+      check(model.loads[i].held == expected[i], $sformatf(
+            "held frequency: load %0d held %0d", i, model.loads[i].held));
+      if (model.loads[i].held) begin
+        check(model.loads[i].freq_add == 0, $sformatf("held frequency: load %0d adds", i));
+      end
+    end
+    check(packets_in_model() == 7, $sformatf("held frequency: %0d packets", packets_in_model()));
+    for (int p = 0; p < 7; p++) begin
+      int wrong = 0;
+      packet_bits(p, bits, bad, cause);
+      foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
+      check(wrong == 0, $sformatf("held frequency: packet %0d has %0d wrong bits", p, wrong));
+      if (p == 3) begin
+        check(bad && cause == CauseReadEarly && bits.size() < 300, $sformatf(
+              "held frequency: short packet, %0d bits, cause %0d", bits.size(), cause));
+      end else begin
+        check(!bad && bits.size() == 300, $sformatf(
+              "held frequency: packet %0d, %0d bits, cause %0d", p, bits.size(), cause));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Gain loop from a signal a quarter too strong
+  // ===========================================================================
+  task automatic check_gain_loop();
+    real     period = zone_period(0);
+    int      start = 30;
+    rc_track track;
+    int      reference_magnitude;
+    int      ideal;
+    int      last_code;
+    longint  first_change = -1;
+
+    // magnitude of the last window at the right gain
+    start_medium();
+    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(3000, 1);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(60, 1, 0);
+    reference_magnitude = int'(model.reg_read('h09C));
+
+    start_medium();
+    tracks.push_back(track);
+    medium_gain = 1.25;
+    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    model.reg_write('h118, reference_magnitude);
+    model.reg_write('h030, 32'h0E80_0650);
+    model.reg_write('h004, 32'h0000_0480);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(3000 * period / 8.0), 1, 0);
+
+    // first window ends on word start + 1, so the code moves after edge start + 11
+    foreach (codes[w]) begin
+      if (first_change < 0 && codes[w] != 128) first_change = w;
+    end
+    check(first_change == start + 11, $sformatf(
+          "gain loop: first code change after edge %0d", first_change));
+    ideal = int'($floor(128.0 - 32.0 * $ln(1.25) / $ln(2.0) + 0.5));
+    last_code = codes[codes.size()-1];
+    $display("[tb_model] gain loop: code %0d, ideal %0d", last_code, ideal);
+    check(last_code >= ideal - 3 && last_code <= ideal + 3, $sformatf(
+          "gain loop: code %0d, ideal %0d", last_code, ideal));
+    check(model.reg_read('h088) == {16'(model.dc_estimate()), 8'd0, 8'(last_code)},
+          "gain loop: VGA_DC");
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -1133,22 +2035,36 @@ module tb_model;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
 
-    if (test_name != "selftest") begin
+    if (test_name != "selftest" && test_name != "datapath" && test_name != "timing") begin
       $display("TEST FAILED %s: unknown test", test_name);
       $fatal(1);
     end
 
-    check_coefficients();
-    check_interpolator();
-    check_equalizer();
-    check_detector();
-    check_detector_noisy();
-    check_nco();
-    check_dc();
-    check_registers();
-    scenario_dc();
-    scenario_epr4();
-    scenario_outcomes();
+    if (test_name != "timing") begin
+      check_coefficients();
+      check_interpolator();
+      check_equalizer();
+      check_detector();
+      check_detector_noisy();
+      check_nco();
+      check_dc();
+      check_registers();
+      scenario_dc();
+      scenario_epr4();
+      scenario_outcomes();
+    end
+    if (test_name != "datapath") begin
+      check_cordic();
+      check_tone_table();
+      check_fit();
+      check_preamble_loads();
+      check_tracking();
+      check_loss_of_lock();
+      check_no_preamble();
+      check_split_sector();
+      check_held_frequency();
+      check_gain_loop();
+    end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin

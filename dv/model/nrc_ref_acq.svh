@@ -1,0 +1,163 @@
+// =============================================================================
+// nrc_ref_acq.svh : slicer, correlator, CORDIC and preamble fit
+// =============================================================================
+
+// =============================================================================
+// Slicer
+// =============================================================================
+class nrc_ref_slicer;
+
+  int levels[$];
+  int unit;
+
+  // Target starts at the register reset value (PR4, U = 16).
+  function new();
+    int f[4] = '{1, 0, -1, 0};
+    set_target(f, 16);
+  endfunction
+
+  function void set_target(int f[4], int u);
+    bit seen[int];
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      int q = 0;
+      for (int i = 0; i < 4; i++) q += pattern[i] ? f[i] : -f[i];
+      seen[q] = 1;
+    end
+    // Ascending by value. Queue sort() in Verilator orders ints as unsigned.
+    levels.delete();
+    for (int q = -64; q <= 64; q++) if (seen.exists(q)) levels.push_back(q);
+    unit = u;
+  endfunction
+
+  // A sample on the midpoint takes the upper level.
+  function int decide(int z);
+    int c = levels[0];
+    for (int i = 1; i < levels.size(); i++) begin
+      if (2 * z >= unit * (levels[i-1] + levels[i])) c = levels[i];
+    end
+    return c;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Preamble arithmetic
+// =============================================================================
+class nrc_ref_acq;
+
+  // ---------------------------------------------------------------------------
+  // Reference tone table
+  // ---------------------------------------------------------------------------
+  static function int tone(int k);
+    real pi = 3.14159265358979323846;
+    return int'($floor(127.0 * $cos(2.0 * pi * real'(k & 255) / 256.0) + 0.5));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Vectoring CORDIC
+  // ---------------------------------------------------------------------------
+  static function int cordic_step(int i);
+    real pi = 3.14159265358979323846;
+    return int'($floor(65536.0 * $atan($pow(2.0, -real'(i))) / (2.0 * pi) + 0.5));
+  endfunction
+
+  // Widths are unbounded here. Two guard bits give the same result, because
+  // the growth is at most 1.647 times the square root of two.
+  static function void cordic(longint x_in, longint y_in, output longint magnitude,
+                              output int angle);
+    longint x = x_in;
+    longint y = y_in;
+    int     a = 0;
+
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      a = 'h8000;
+    end
+
+    for (int i = 0; i < 16; i++) begin
+      longint dx = y >>> i;
+      longint dy = x >>> i;
+      if (y >= 0) begin
+        x += dx;
+        y -= dy;
+        a += cordic_step(i);
+      end else begin
+        x -= dx;
+        y += dy;
+        a -= cordic_step(i);
+      end
+    end
+
+    magnitude = x;
+    angle = a & 'hFFFF;
+  endfunction
+
+  static function int cordic_angle(longint x, longint y);
+    longint magnitude;
+    int     angle;
+    cordic(x, y, magnitude, angle);
+    return angle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Least-squares fit over the last W windows
+  // ---------------------------------------------------------------------------
+  static function int log2_window(int n);
+    return (n == 32) ? 5 : 4;
+  endfunction
+
+  static function longint fit_slope_weight(int w);
+    longint d = longint'(w) * (w * w - 1);
+    return (2 * 393216 + d) / (2 * d);
+  endfunction
+
+  static function longint fit_mean_weight(int w);
+    return (2 * 65536 + w) / (2 * w);
+  endfunction
+
+  // psi[0] belongs to the window that starts at sample first_sample.
+  static function void fit(int psi[$], int n, longint first_sample, longint load_sample,
+                           output longint sigma, output int psi_load);
+    int     w = psi.size();
+    longint s1 = 0;
+    longint s2 = 0;
+    longint mean;
+    longint centre = first_sample + n * w / 2;
+    longint angle;
+
+    for (int m = 0; m < w; m++) begin
+      int d = nrc_sext(psi[m] - psi[0], AngleBits);
+      s1 += d;
+      s2 += (2 * m - w + 1) * d;
+    end
+    sigma = (s2 * fit_slope_weight(w)) >>> 16;
+    mean = (s1 * fit_mean_weight(w)) >>> 16;
+    angle = psi[0] + mean + ((sigma * (load_sample - centre)) >>> log2_window(n));
+    psi_load = int'(angle & 'hFFFF);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Load values
+  // ---------------------------------------------------------------------------
+  static function longint freq_add(int unsigned zone_step, longint sigma, int n);
+    longint square = (longint'(zone_step) * zone_step) >> 20;
+    return -((square * sigma) >>> (8 + log2_window(n)));
+  endfunction
+
+  static function int required_phase(int f[4], int g[10], int adjust);
+    int target_angle = cordic_angle(f[0] - f[2], -(f[1] - f[3]));
+    int eq_angle = cordic_angle(
+        g[0] - g[2] + g[4] - g[6] + g[8], -(g[1] - g[3] + g[5] - g[7] + g[9])
+    );
+    int angle = target_angle - eq_angle - 32'sh2000 + adjust;
+    return angle & 'hFFFF;
+  endfunction
+
+  // Offset of the first bit of the load word, UQ0.16 of a bit.
+  static function int bit_offset(int required, int psi_load, int unsigned theta_load);
+    int distance = required - psi_load - int'(theta_load >> 8);
+    return (4 * distance) & 'hFFFF;
+  endfunction
+
+endclass
