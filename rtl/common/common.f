@@ -3,3 +3,4 @@ rtl/common/nrc_pkg.sv
 rtl/common/nrc_sync.sv
 rtl/common/nrc_reset_sync.sv
 rtl/common/nrc_fifo.sv
+rtl/common/nrc_cordic.sv

@@ -1,0 +1,147 @@
+// =============================================================================
+// nrc_cordic.sv : pipelined vectoring CORDIC, magnitude and angle
+// =============================================================================
+
+`include "nrc_assert.svh"
+
+module nrc_cordic
+  import nrc_pkg::*;
+#(
+    parameter int unsigned InWidth = 21
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // vector, formed combinationally by the caller
+    input  logic                         valid_i,
+    input  logic signed [   InWidth-1:0] x_i,
+    input  logic signed [   InWidth-1:0] y_i,
+    // angle to subtract, two cycles after the vector
+    input  logic        [AngleWidth-1:0] offset_i,
+    // result three edges later
+    output logic                         valid_o,
+    output logic        [   InWidth+1:0] mag_o,
+    output logic        [AngleWidth-1:0] angle_o,
+    output logic        [AngleWidth-1:0] delta_o
+);
+
+  localparam int unsigned Iterations = 16;
+
+  // Two guard bits, and never fewer than 17 bits so that no shift spans the
+  // whole operand. Extra bits only repeat the sign and change no result.
+  localparam int unsigned Width = (InWidth + 2 > Iterations) ? InWidth + 2 : Iterations + 1;
+
+  // Stage 1 takes fewer iterations than the others, because the caller
+  // shifts and saturates the input vector in the same cycle.
+  localparam int unsigned SecondStageFirst = 4;
+  localparam int unsigned ThirdStageFirst = 10;
+
+  localparam logic [AngleWidth-1:0] HalfTurn = 16'h8000;
+
+  // T(i) = floor(2^16 * atan(2^-i) / (2*pi) + 0.5), UQ0.16 cycles
+  localparam logic [AngleWidth-1:0] Atan[Iterations] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
+  };
+
+  typedef struct packed {
+    logic                    valid;
+    logic signed [Width-1:0] x;
+    logic signed [Width-1:0] y;
+    logic [AngleWidth-1:0]   angle;
+    logic [AngleWidth-1:0]   delta;
+  } vector_t;
+
+  // ===========================================================================
+  // Half-turn pre-rotation
+  // ===========================================================================
+  vector_t first;
+
+  always_comb begin
+    first.valid = valid_i;
+    first.x     = Width'(x_i);
+    first.y     = Width'(y_i);
+    first.angle = '0;
+    first.delta = '0;
+    if (x_i < 0) begin
+      first.x     = -Width'(x_i);
+      first.y     = -Width'(y_i);
+      first.angle = HalfTurn;
+    end
+  end
+
+  // ===========================================================================
+  // Iterations with stage registers
+  // ===========================================================================
+  vector_t into[Iterations+1];
+
+  assign into[0] = first;
+
+  // The offset enters the angle copy at the start of the third stage, beside
+  // the rotations, so it adds nothing to the x and y path.
+  for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
+    vector_t                  rotated;
+    logic    [AngleWidth-1:0] delta;
+
+    assign delta = (i == ThirdStageFirst) ? into[i].angle - offset_i : into[i].delta;
+
+    always_comb begin
+      rotated = into[i];
+      if (into[i].y >= 0) begin
+        rotated.x     = into[i].x + (into[i].y >>> i);
+        rotated.y     = into[i].y - (into[i].x >>> i);
+        rotated.angle = into[i].angle + Atan[i];
+        rotated.delta = delta + Atan[i];
+      end else begin
+        rotated.x     = into[i].x - (into[i].y >>> i);
+        rotated.y     = into[i].y + (into[i].x >>> i);
+        rotated.angle = into[i].angle - Atan[i];
+        rotated.delta = delta - Atan[i];
+      end
+    end
+
+    if ((i + 1 == SecondStageFirst) || (i + 1 == ThirdStageFirst) || (i + 1 == Iterations))
+    begin : gen_register
+      vector_t stage_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          stage_q <= '0;
+        end else begin
+          stage_q <= rotated;
+        end
+      end
+
+      assign into[i+1] = stage_q;
+    end else begin : gen_wire
+      assign into[i+1] = rotated;
+    end
+  end
+
+  assign valid_o = into[Iterations].valid;
+  assign mag_o   = (InWidth + 2)'(into[Iterations].x);
+  assign angle_o = into[Iterations].angle;
+  assign delta_o = into[Iterations].delta;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `NRC_ASSERT_INIT(InputWideEnough_A, InWidth >= 2)
+  `NRC_ASSERT(MagnitudeNonNegative_A, !valid_o || (into[Iterations].x >= 0))
+  `NRC_ASSERT(MagnitudeFits_A, !valid_o || (into[Iterations].x[Width-1:InWidth+1] == '0))
+  `NRC_ASSERT(ValidAfterThree_A, valid_o == $past(valid_i, 3))
+
+endmodule
