@@ -675,7 +675,10 @@ Starts and the held frequency
 -----------------------------
 
 A frequency-valid flag is set when a packet completes without BAD and is
-cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A start
+cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
+packet completes when the framer hands on its last beat, which can be up to
+64 words after the attempt's end, so a start within 64 words of the previous
+attempt's end may see the flag before or after that packet's update. A start
 without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone's step and
 VGA preset, clears ``F`` and loads the measured frequency. A start with the
 flag keeps ``B``, ``F`` and ``A`` and loads the phase only. Every resume after

@@ -9,16 +9,8 @@
 lint_off -rule SYNCASYNCNET -file "*rtl/common/nrc_reset_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/nrc_top.sv" -match "*preset_ni*"
 
-// The DC-free sample copy feeds the servo estimator and the preamble
-// correlator, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*xd_word*"
-
 // The servo stream is held idle until the servo estimator is built.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*servo_tready_i*"
-
-// The equalized word's sideband goes to the timing loop, which is not built
-// yet; the compactor takes samples and counts only.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*eq_word*"
 
 // The interpolator takes each bit's sideband from the NCO word, so the
 // sideband that arrives with the sample word is not needed.
