@@ -13,6 +13,7 @@ class nrc_model_attempt;
   longint        suspend      = -1;
   longint        resume       = -1;
   longint        lock         = -1;
+  int            parts_found  = 0;
   longint        sector_bits;
   longint        split_bits;
   logic   [31:0] pattern;
@@ -21,7 +22,7 @@ class nrc_model_attempt;
   longint        win_lo;
   longint        win_hi;
 
-  // A split beyond the sector length never opens, so the sector is one part.
+  // A split at or beyond the sector length never opens, so the sector is one part.
   function longint first_part_bits();
     if (split_bits > 0 && split_bits < sector_bits) return split_bits;
     return sector_bits;
@@ -128,6 +129,8 @@ class nrc_model;
   int                      window_fill;
   longint                  window_re;
   longint                  window_im;
+  longint                  image_re;
+  longint                  image_im;
   int                      windows_done;
   int                      hits;
   int                      psi_history         [ $];
@@ -136,6 +139,7 @@ class nrc_model;
 
   // load
   longint                  load_word;
+  longint                  acquire_word;
   int                      load_rho;
   longint                  load_freq_add;
   longint                  load_sigma;
@@ -211,7 +215,7 @@ class nrc_model;
     regs[AddrPreTimeout]  = 32'd32;
     regs[AddrAgcGain]     = 32'h0;
     regs[AddrLockWords]   = 32'd32;
-    regs[AddrLockThresh]  = 32'h0;
+    regs[AddrLockThresh]  = 32'h00FF_FFFF;
     regs[AddrPhaseAdj]    = 32'h0;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
     for (int z = 0; z < Zones; z++) begin
@@ -278,6 +282,7 @@ class nrc_model;
     freq_add_pending = 0;
     gain_load_pending = 0;
     load_word = -1;
+    acquire_word = -1;
     last_load_phase = 0;
     last_load_magnitude = 0;
     lock_due = -1;
@@ -557,6 +562,7 @@ class nrc_model;
     if (preset_load) begin
       step_word = zone_step();
       phase = int'((longint'(regs[AddrPhasePreset][15:0]) * step_word) >> 16);
+      last_load_phase = phase;
     end else if (loop_load) begin
       step_word = loads[$].step;
       phase = loads[$].phase;
@@ -598,26 +604,25 @@ class nrc_model;
   // ===========================================================================
   // Decision-directed and tone updates both land nine edges after the word
   // that completes them. A start reloads A at the edge after the start word,
-  // ahead of any update landing at the same edge.
+  // and an update landing at that edge is lost.
   function void update_gain(longint w);
     int unsigned        preset = {zone_vga(), 8'd0};
     logic        [31:0] agc = regs[AddrAgcGain];
     int                 slot = slot_of(w - LoopDelay);
 
     vga = gain[15:8];
-    if (!agc_enabled()) begin
+    if (!agc_enabled() || gain_load_pending) begin
       gain = preset;
       gain_load_pending = 0;
       return;
     end
-    if (gain_load_pending) gain = preset;
-    gain_load_pending = 0;
-    if (w >= LoopDelay) begin
-      if (word_active[slot]) begin
-        gain = sat_u16(longint'(gain) - ((word_gain_sum[slot] * longint'(agc[7:0])) >>> agc[12:8]));
-      end
-      gain = sat_u16(longint'(gain) + word_tone[slot]);
+    if (w < LoopDelay) return;
+
+    if (word_active[slot]) begin
+      longint term = nrc_sat((word_gain_sum[slot] * longint'(agc[7:0])) >>> agc[12:8], 16);
+      gain = sat_u16(longint'(gain) - term);
     end
+    gain = sat_u16(longint'(gain) + word_tone[slot]);
   endfunction
 
   // ===========================================================================
@@ -634,10 +639,11 @@ class nrc_model;
         if (!read_gate) end_attempt(first, CauseReadEarly);
         else if (!servo_gate) resume_attempt(w, first);
       end else if (!read_gate || servo_gate) begin
-        if (read_gate && current.split_bits > 0 && current.suspend < 0) begin
+        if (read_gate && current.split() && current.suspend < 0) begin
           current.suspend = first;
           acq_state = StateWedge;
           load_word = -1;
+          acquire_word = -1;
         end else begin
           end_attempt(first, read_gate ? CauseServoEarly : CauseReadEarly);
         end
@@ -653,6 +659,7 @@ class nrc_model;
       do_load(w, first);
       loop_load = 1;
     end
+    if (acq_state == StateLoad && w == acquire_word) acq_state = StateAcquire;
     if (acq_state == StateAcquire && first >= acq_end) acq_state = StateTrack;
   endfunction
 
@@ -662,6 +669,7 @@ class nrc_model;
     current = null;
     acq_state = StateIdle;
     load_word = -1;
+    acquire_word = -1;
   endfunction
 
   // A resume keeps B, F and A, so its load sets the phase only.
@@ -669,6 +677,7 @@ class nrc_model;
     current.resume = first;
     start_held = 1;
     if (preset_mode()) begin
+      current.parts_found++;
       acq_state = StatePreset;
     end else begin
       acq_state = StateSearch;
@@ -706,9 +715,11 @@ class nrc_model;
     lock_sum = 0;
     lock_done = 0;
     load_word = -1;
+    acquire_word = -1;
 
     // Preset mode runs the NCO at the zone step, so the loop's base follows it.
     if (ctrl[4]) begin
+      attempt.parts_found = 1;
       acq_state = StatePreset;
       base_next = zone_step();
       base_pending = 1;
@@ -734,11 +745,14 @@ class nrc_model;
   // ===========================================================================
   // Preamble correlator
   // ===========================================================================
+  // The search word itself may hold samples from before the preamble.
   function void begin_search(longint w);
-    search_sample = 8 * w;
+    search_sample = 8 * (w + 1);
     window_fill = 0;
     window_re = 0;
     window_im = 0;
+    image_re = 0;
+    image_im = 0;
     windows_done = 0;
     hits = 0;
     psi_history.delete();
@@ -750,11 +764,14 @@ class nrc_model;
     int          size = window_size_now();
     int          count = window_count();
     int unsigned thresh = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
+    longint      y_re;
+    longint      y_im;
     longint      magnitude;
     int          psi;
     bit          hit;
     int          timeout;
 
+    if (8 * w < search_sample) return;
     if (window_fill == 0) window_size = size;
     for (int k = 0; k < 8; k++) begin
       longint n = 8 * w + k;
@@ -762,12 +779,15 @@ class nrc_model;
       int     index = int'((((n - search_sample) * tone_inc) >> 16) & 255);
       window_re += xd * nrc_ref_acq::tone(index);
       window_im -= xd * nrc_ref_acq::tone((index - 64) & 255);
+      image_re += nrc_ref_acq::tone((2 * index) & 255);
+      image_im -= nrc_ref_acq::tone((2 * index - 64) & 255);
     end
     window_fill += 8;
     if (window_fill < window_size) return;
 
     // window complete
-    nrc_ref_acq::cordic(window_re, window_im, magnitude, psi);
+    nrc_ref_acq::remove_image(window_re, window_im, image_re, image_im, window_size, y_re, y_im);
+    nrc_ref_acq::cordic(y_re, y_im, magnitude, psi);
     windows_done++;
     hit  = magnitude >= thresh;
     hits = hit ? hits + 1 : 0;
@@ -781,11 +801,14 @@ class nrc_model;
     if (hit) begin
       logic [31:0] agc = regs[AddrAgcGain];
       longint target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
-      word_tone[slot_of(w)] = ((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24];
+      word_tone[slot_of(w)] =
+          nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
     end
     window_fill = 0;
     window_re   = 0;
     window_im   = 0;
+    image_re    = 0;
+    image_im    = 0;
 
     // found, else timed out
     if (hits >= count) begin
@@ -814,11 +837,13 @@ class nrc_model;
     load_freq_add = start_held ? 0 : nrc_ref_acq::freq_add(zone_step(), load_sigma, window_size);
     load_magnitude = magnitude_last;
     load_windows = count;
+    current.parts_found++;
     acq_state = StateLoad;
   endfunction
 
   // The load word runs at S from the integrator as it stands. The measured
-  // frequency joins F for the words after it.
+  // frequency joins F for the words after it. The load word and the next one
+  // stay in Load, because their phase terms straddle the phase jump.
   function void do_load(longint w, longint first);
     nrc_load_t load;
 
@@ -840,7 +865,7 @@ class nrc_model;
     last_load_phase = load.phase;
     last_load_magnitude = load.magnitude;
     acq_end = first + regs[AddrAcqBits][15:0];
-    acq_state = StateAcquire;
+    acquire_word = w + 2;
     load_word = -1;
   endfunction
 
@@ -1104,8 +1129,18 @@ class nrc_model;
       end
 
       case (frame_phase)
+        // A part without its preamble waits for its end, because a timeout
+        // replaces whatever the sync window would have given.
         FrameSearch: begin
           longint base_index = (frame_part == 0) ? attempt.start : attempt.resume;
+          if (attempt.parts_found <= frame_part) begin
+            longint cut;
+            if (!part_cut(attempt, frame_part, cut, cause)) return;
+            if (cause == CauseNoPreamble) begin
+              finish_packet(attempt, 1, cause);
+              continue;
+            end
+          end
           result = search_mark(attempt, base_index, cause);
           if (result == 0) return;
           if (result == 2) begin

@@ -101,6 +101,17 @@ class nrc_ref_acq;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Tone image removal
+  // ---------------------------------------------------------------------------
+  // Y = (127 N Z - J conj(Z)) >>> 12, each part clamped to 24 bits
+  static function void remove_image(longint z_re, longint z_im, longint j_re, longint j_im, int n,
+                                    output longint y_re, output longint y_im);
+    longint scale = 127 * n;
+    y_re = nrc_sat((scale * z_re - (j_re * z_re + j_im * z_im)) >>> 12, 24);
+    y_im = nrc_sat((scale * z_im - (j_im * z_re - j_re * z_im)) >>> 12, 24);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Least-squares fit over the last W windows
   // ---------------------------------------------------------------------------
   static function int log2_window(int n);
@@ -145,12 +156,15 @@ class nrc_ref_acq;
     return -((square * sigma) >>> (8 + log2_window(n)));
   endfunction
 
+  // Both vectors are scaled up before the CORDIC to keep their angles.
   static function int required_phase(int f[4], int g[10], int adjust);
-    int target_angle = cordic_angle(f[0] - f[2], -(f[1] - f[3]));
-    int eq_angle = cordic_angle(
-        g[0] - g[2] + g[4] - g[6] + g[8], -(g[1] - g[3] + g[5] - g[7] + g[9])
-    );
-    int angle = target_angle - eq_angle - 32'sh2000 + adjust;
+    longint target_re = f[0] - f[2];
+    longint target_im = -(f[1] - f[3]);
+    longint eq_re = g[0] - g[2] + g[4] - g[6] + g[8];
+    longint eq_im = -(g[1] - g[3] + g[5] - g[7] + g[9]);
+    int     target_angle = cordic_angle(4096 * target_re, 4096 * target_im);
+    int     eq_angle = cordic_angle(256 * eq_re, 256 * eq_im);
+    int     angle = target_angle - eq_angle - 32'sh2000 + adjust;
     return angle & 'hFFFF;
   endfunction
 

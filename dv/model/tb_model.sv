@@ -12,12 +12,8 @@ module tb_model;
   localparam int MaxBits = 262_144;
   localparam int MaxReports = 100;
 
-  // With PR4 and unit taps the CORDIC gives angle(Ht) = 63738 for (2, 0) and
-  // angle(He) = 16880 for (0, 32), worked through by hand, against the exact 0
-  // and 16384. The required phase is then 0x970A instead of 0xA000, which puts
-  // the load 0.14 bit early. Loop tests cancel it with PHASE_ADJ.
-  localparam int Pr4Required = 'h970A;
-  localparam int PhaseTrim = 'hA000 - Pr4Required;
+  // PR4 with unit taps, from 4096 Ht = (8192, 0) and 256 He = (0, 8192)
+  localparam int Pr4Required = 'hA000;
 
   // ===========================================================================
   // Result bookkeeping
@@ -480,6 +476,8 @@ module tb_model;
     check(model.last_count == 6 && model.last_index[0] == 0 && model.last_phase[0] == 12,
           "quarter-bit preset position");
     check(model.nco_phase() == 'h58_0000, "phase after quarter-bit preset");
+    check(model.reg_read('h098) == 32'h18_0000 && model.reg_read('h09C) == 0,
+          "LOAD_PHASE and LOAD_MAG after a preset load");
 
     // clamps, preset scaled by the clamped step
     model.step('0, 0, 0);
@@ -493,6 +491,7 @@ module tb_model;
     model.step('0, 1, 0);
     check(model.nco_step() == 'h90_0000, "upper clamp");
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
+    check(model.reg_read('h098) == 32'h48_0000, "LOAD_PHASE of a half-bit preset at 2.25");
 
     // a loop-mode start sets the base step from the next word on, without a load
     model.step('0, 0, 0);
@@ -590,7 +589,23 @@ module tb_model;
         'h038,
         'h03C
     };
-    reset = '{32'h400, 0, 8, 32'h0010_0701, 0, 16, 32'h0100_0060, 32768, 0, 256, 32, 0, 32, 0, 0};
+    reset = '{
+        32'h400,
+        0,
+        8,
+        32'h0010_0701,
+        0,
+        16,
+        32'h0100_0060,
+        32768,
+        0,
+        256,
+        32,
+        0,
+        32,
+        32'hFF_FFFF,
+        0
+    };
     mask = '{
         32'h7FF,
         32'hFFFF,
@@ -1217,8 +1232,21 @@ module tb_model;
       nrc_ref_acq::cordic(0, 32, magnitude, angle);
       check(magnitude == 53 && angle == 16880, $sformatf(
             "CORDIC of (0, 32): %0d, %0d", magnitude, angle));
+      nrc_ref_acq::cordic(8192, 0, magnitude, angle);
+      check(magnitude == 13496 && angle == 0, $sformatf(
+            "CORDIC of (8192, 0): %0d, %0d", magnitude, angle));
+      nrc_ref_acq::cordic(0, 8192, magnitude, angle);
+      check(magnitude == 13494 && angle == 16384, $sformatf(
+            "CORDIC of (0, 8192): %0d, %0d", magnitude, angle));
+      nrc_ref_acq::cordic(8192, -8192, magnitude, angle);
+      check(magnitude == 19080 && angle == 57344, $sformatf(
+            "CORDIC of (8192, -8192): %0d, %0d", magnitude, angle));
       check(nrc_ref_acq::required_phase('{1, 0, -1, 0}, '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0}, 0
             ) == Pr4Required, "required phase of PR4 with unit taps");
+      check(nrc_ref_acq::required_phase('{1, 1, -1, -1}, '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0}, 'h123
+            ) == 'h8123, "required phase of EPR4 with unit taps and an adjustment");
+      check(nrc_ref_acq::required_phase('{1, 0, -1, 0}, '{0, 0, 32, 0, 0, 0, 0, 0, 0, 0}, 0
+            ) == 'h6000, "required phase of PR4 with the main tap on g2");
     end
 
     // Residual rotation is below one LSB and each table entry is rounded to half
@@ -1274,6 +1302,94 @@ module tb_model;
       if (k <= 128) begin
         check(entry == -nrc_ref_acq::tone(128 - k), $sformatf("tone entry %0d odd", k));
       end
+    end
+  endtask
+
+  // A clean tone at the reference frequency keeps its phase and magnitude
+  // through the image removal, also where the image lies next to the tone. The
+  // ideal angle includes the reference phase lost to the 8-bit table index.
+  task automatic check_image_removal();
+    real pi = 3.14159265358979323846;
+    real growth = 1.0;
+    int zones[3] = '{0, 8, 15};
+    int sizes[2] = '{16, 32};
+    int image_hurts = 0;
+
+    for (int i = 0; i < 16; i++) growth *= $sqrt(1.0 + $pow(2.0, -2.0 * i));
+    foreach (zones[z]) begin
+      foreach (sizes[s]) begin
+        int unsigned tone_inc = int'($floor(4194304.0 * real'(16 + zones[z]) / 32.0 + 0.5));
+        int          size = sizes[s];
+        for (int trial = 0; trial < 8; trial++) begin
+          real    start_phase = real'(trial) / 8.0 + 0.03;
+          real    ideal_re = 0.0;
+          real    ideal_im = 0.0;
+          longint z_re = 0;
+          longint z_im = 0;
+          longint j_re = 0;
+          longint j_im = 0;
+          longint y_re;
+          longint y_im;
+          longint magnitude;
+          longint plain_magnitude;
+          int     angle;
+          int     plain_angle;
+          real    ideal;
+          real    error;
+          real    expected_magnitude;
+
+          for (int n = 0; n < size; n++) begin
+            longint theta = (longint'(n) * tone_inc) & 'hFF_FFFF;
+            int     k = int'(theta >> 16);
+            real    cycles = real'(theta) / 16777216.0 + start_phase;
+            int     xd = int'($floor(100.0 * $cos(2.0 * pi * cycles) + 0.5));
+            z_re += xd * nrc_ref_acq::tone(k);
+            z_im -= xd * nrc_ref_acq::tone((k - 64) & 255);
+            j_re += nrc_ref_acq::tone((2 * k) & 255);
+            j_im -= nrc_ref_acq::tone((2 * k - 64) & 255);
+            ideal_re += $cos(2.0 * pi * (cycles - real'(k) / 256.0));
+            ideal_im += $sin(2.0 * pi * (cycles - real'(k) / 256.0));
+          end
+          nrc_ref_acq::remove_image(z_re, z_im, j_re, j_im, size, y_re, y_im);
+          nrc_ref_acq::cordic(y_re, y_im, magnitude, angle);
+          nrc_ref_acq::cordic(z_re, z_im, plain_magnitude, plain_angle);
+
+          ideal = $atan2(ideal_im, ideal_re) * 65536.0 / (2.0 * pi);
+          error = real'(angle) - ideal;
+          error -= 65536.0 * $floor(error / 65536.0 + 0.5);
+          check(error < 40.0 && error > -40.0, $sformatf(
+                "image removal, zone %0d, N %0d, phase %.3f: angle %0d, ideal %.1f",
+                zones[z],
+                size,
+                start_phase,
+                angle,
+                ideal
+                ));
+          error = real'(plain_angle) - ideal;
+          error -= 65536.0 * $floor(error / 65536.0 + 0.5);
+          if (error > 40.0 || error < -40.0) image_hurts++;
+
+          expected_magnitude = growth * 50.0 * (127.0 * 127.0 * size * size
+              - real'(j_re * j_re + j_im * j_im)) / 4096.0;
+          check(abs_real(real'(magnitude) - expected_magnitude) < 0.02 * expected_magnitude,
+                $sformatf(
+                "image removal, zone %0d, N %0d: magnitude %0d, expected %.0f",
+                zones[z],
+                size,
+                magnitude,
+                expected_magnitude
+                ));
+        end
+      end
+    end
+    check(image_hurts > 0, "image removal: no case where the image moves the angle");
+
+    // 24-bit limits
+    begin
+      longint y_re;
+      longint y_im;
+      nrc_ref_acq::remove_image(longint'(1) << 30, -(longint'(1) << 30), 0, 0, 32, y_re, y_im);
+      check(y_re == 'h7F_FFFF && y_im == -'h80_0000, "image removal saturates at 24 bits");
     end
   endtask
 
@@ -1455,6 +1571,11 @@ module tb_model;
     end
   endtask
 
+  // Window magnitude for a hit, about a quarter of a clean preamble at U = 8
+  function automatic int hit_threshold(int size);
+    return 20 * size * 127 * 127 * size / 4096;
+  endfunction
+
   // zone in loop mode, PR4 with U = 8 and identity taps, 1+D^2
   function automatic void setup_loop(int zone, bit win32, int count, int thresh,
                                      logic [31:0] acq_gains, logic [31:0] trk_gains);
@@ -1463,8 +1584,6 @@ module tb_model;
     model.reg_write('h010, 32'h0008_0701);
     model.reg_write('h014, Mark);
     model.reg_write('h02C, 64);
-    model.reg_write('h038, 32'hFF_FFFF);
-    model.reg_write('h03C, PhaseTrim);
     model.reg_write(block + 'h4, 32'h80 | (32'(win32) << 8) | (32'(count) << 12));
     model.reg_write(block + 'hC, acq_gains);
     model.reg_write(block + 'h10, trk_gains);
@@ -1510,9 +1629,10 @@ module tb_model;
   // ===========================================================================
   // Load from a noiseless preamble
   // ===========================================================================
-  // The correlator leaves the tone's image at minus the signal frequency in
-  // each window, and ADC rounding adds phase noise (three sigma here). The fit
-  // carries the window error into the slope and out to the load word.
+  // The image removal is exact only at the reference frequency, so the bound
+  // keeps the whole image for offset tones. ADC rounding adds phase noise
+  // (three sigma here). The fit carries the window error into the slope and
+  // out to the load word.
   function automatic void fit_bounds(int zone, real period, int size, int count, longint distance,
                                      output real phase_bound, output real step_bound);
     real pi = 3.14159265358979323846;
@@ -1535,14 +1655,15 @@ module tb_model;
     real period = zone_period(zone) * (1.0 + offset);
     int size = win32 ? 32 : 16;
     int start = 40;
-    longint load_word = start + count * size / 8 - 1 + 9;
+    longint last_window_word = start + count * size / 8;
+    longint load_word = last_window_word + 9;
     string label;
     rc_track track;
     nrc_load_t load;
     real error;
     real step_error;
     real freq_error;
-    int thresh = 20 * size * 127;
+    int thresh = hit_threshold(size);
     longint read_end;
     real bias;
     real phase_bound;
@@ -1552,7 +1673,6 @@ module tb_model;
                       offset, fraction);
     start_medium();
     setup_loop(zone, win32, count, thresh, 0, 0);
-    model.reg_write('h03C, 0);
     track = new(8.0 * start - (4.0 + fraction) * period, period);
     track.write_preamble(preamble_bits);
     track.write_mark(Mark, 16);
@@ -1575,8 +1695,8 @@ module tb_model;
       nrc_word_obs_t entry = model.word_log[w];
       int expected = StateTrack;
       if (w < start) expected = StateIdle;
-      else if (w <= start + count * size / 8 - 1) expected = StateSearch;
-      else if (w < load_word) expected = StateLoad;
+      else if (w <= last_window_word) expected = StateSearch;
+      else if (w <= load_word + 1) expected = StateLoad;
       else if (entry.first_bit < load.first_bit + 256) expected = StateAcquire;
       check(entry.state == expected, $sformatf(
             "%s: word %0d in state %0d, expected %0d", label, w, entry.state, expected));
@@ -1584,8 +1704,8 @@ module tb_model;
 
     // phase of the first loaded bit and the loaded frequency
     bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
-    fit_bounds(zone, period, size, count, 8 * (load_word - start) - size * count / 2, phase_bound,
-               step_bound);
+    fit_bounds(zone, period, size, count, 8 * (load_word - start - 1) - size * count / 2,
+               phase_bound, step_bound);
     error = first_bit_error(track, model.word_log[load_word]);
     step_error = real'(model.word_log[load_word+1].step) / StepUnit - period;
     freq_error = (real'(load.freq_add) / 1073741824.0) - (period - zone_period(zone));
@@ -1634,8 +1754,8 @@ module tb_model;
     return (32'(ei) << 24) | (32'(ki) << 16) | (32'(ep) << 8) | 32'(kp);
   endfunction
 
-  localparam logic [31:0] AcqGains = loop_gains(128, 0, 128, 0);
-  localparam logic [31:0] TrkGains = loop_gains(64, 0, 32, 0);
+  localparam logic [31:0] AcqGains = loop_gains(255, 0, 255, 0);
+  localparam logic [31:0] TrkGains = loop_gains(128, 0, 128, 0);
 
   task automatic run_tracking(logic [31:0] acq_gains, logic [31:0] trk_gains, real offset,
                               output real initial_error, output real final_error);
@@ -1648,8 +1768,8 @@ module tb_model;
     int        words_counted = 0;
 
     start_medium();
-    setup_loop(0, 0, 3, 20 * 16 * 127, acq_gains, trk_gains);
-    model.reg_write('h03C, PhaseTrim + 'h400);
+    setup_loop(0, 0, 3, hit_threshold(16), acq_gains, trk_gains);
+    model.reg_write('h03C, 'h400);
     track = new(8.0 * start - 4.4 * period, period);
     track.write_preamble(128);
     track.write_mark(Mark, 16);
@@ -1699,7 +1819,7 @@ module tb_model;
     real       period = zone_period(0);
     int        start = 30;
     int        lock_words = 8;
-    int        thresh = 150;
+    int        thresh = 100;
     int        levels                  [$];
     rc_track   track;
     nrc_load_t load;
@@ -1714,7 +1834,7 @@ module tb_model;
     int        wrong = 0;
 
     start_medium();
-    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
     model.reg_write('h020, 2000);
     model.reg_write('h034, lock_words);
     model.reg_write('h038, thresh);
@@ -1783,49 +1903,122 @@ module tb_model;
   // ===========================================================================
   // Preamble timeout
   // ===========================================================================
-  task automatic check_no_preamble();
-    int start = 20;
+  function automatic void check_timeout_packet(int packet, string label);
     bit bits[$];
     bit bad;
     int cause;
+    int first = 0;
+    int seen = 0;
 
+    check(packets_in_model() > packet, $sformatf("%s: %0d packets", label, packets_in_model()));
+    if (packets_in_model() <= packet) return;
+    packet_bits(packet, bits, bad, cause);
+    foreach (model.beats[i]) begin
+      if (seen == packet) begin
+        first = i;
+        break;
+      end
+      seen += model.beats[i].last;
+    end
+    check(
+        bits.size() == 0 && bad && cause == CauseNoPreamble && model.beats[first].sop
+          && model.beats[first].last && model.beats[first].keep == 0,
+        $sformatf("%s: packet of %0d bits, bad %0d, cause %0d", label, bits.size(), bad, cause));
+  endfunction
+
+  task automatic check_search_states(string label, longint first, longint last);
+    for (longint w = first; w <= last + 1; w++) begin
+      int expected = (w <= last) ? StateSearch : StateIdle;
+      check(model.word_log[w].state == expected, $sformatf(
+            "%s: word %0d in state %0d, expected %0d", label, w, model.word_log[w].state, expected
+            ));
+    end
+  endtask
+
+  task automatic check_no_preamble();
+    int     start = 20;
+    longint late_start;
+
+    // five windows of two words after the start word
     start_medium();
     setup_loop(0, 0, 3, 'hFF_FFFF, 0, 0);
     model.reg_write('h02C, 5);
     drive_medium(start, 0, 0);
-    drive_medium(5, 1, 0);
-    check(model.reg_read('h080) == 32'h21, $sformatf(
-          "STATUS in Search is 0x%h", model.reg_read('h080)));
-    drive_medium(55, 1, 0);
-
-    for (int w = start; w < start + 12; w++) begin
-      int expected = (w < start + 10) ? StateSearch : StateIdle;
-      check(model.word_log[w].state == expected, $sformatf(
-            "timeout: word %0d in state %0d, expected %0d", w, model.word_log[w].state, expected));
+    for (int w = start; w < start + 60; w++) begin
+      drive_medium(1, 1, 0);
+      check(model.attempt_open() == (w < start + 10), $sformatf(
+            "timeout: attempt open %0d after word %0d", model.attempt_open(), w));
+      if (w == start + 4) begin
+        check(model.reg_read('h080) == 32'h21, $sformatf(
+              "STATUS in Search is 0x%h", model.reg_read('h080)));
+      end
     end
-    check(!model.attempt_open() && model.state() == StateIdle, "timeout: attempt still open");
+    check_search_states("timeout", start, start + 10);
     check(packets_in_model() == 1, $sformatf("timeout: %0d packets", packets_in_model()));
-    packet_bits(0, bits, bad, cause);
-    check(
-        bits.size() == 0 && bad && cause == CauseNoPreamble && model.beats[0].sop
-          && model.beats[0].last && model.beats[0].keep == 0,
-        $sformatf("timeout: packet of %0d bits, cause %0d", bits.size(), cause));
+    check_timeout_packet(0, "timeout");
 
-    // a timeout after the sync window is a sync miss
+    // PRE_TIMEOUT of zero acts as one window
+    drive_medium(10, 0, 0);
+    model.reg_write('h02C, 0);
+    late_start = driven;
+    drive_medium(20, 1, 0);
+    check_search_states("zero timeout", late_start, late_start + 2);
+    check_timeout_packet(1, "zero timeout");
+
+    // a timeout long after the sync window is still a missing preamble
     drive_medium(10, 0, 0);
     model.reg_write('h02C, 100);
+    late_start = driven;
     drive_medium(260, 1, 0);
     drive_medium(40, 0, 0);
-    check(packets_in_model() == 2, $sformatf("late timeout: %0d packets", packets_in_model()));
-    packet_bits(1, bits, bad, cause);
-    check(bits.size() == 0 && bad && cause == CauseSyncMiss, $sformatf(
-          "late timeout: cause %0d", cause));
-    for (int w = start + 70; w < start + 70 + 200; w++) begin
-      check(model.word_log[w].state == StateSearch, $sformatf(
-            "late timeout: word %0d left Search", w));
-    end
-    check(model.word_log[start+70+200].state == StateIdle,
-          "late timeout: no Idle after 100 windows");
+    check(packets_in_model() == 3, $sformatf("late timeout: %0d packets", packets_in_model()));
+    check_search_states("late timeout", late_start, late_start + 200);
+    check_timeout_packet(2, "late timeout");
+  endtask
+
+  // A sector without a preamble hit, sampled on its bit centres by the
+  // flywheel, so its mark lies inside the sync window.
+  task automatic run_unfound_preamble(int timeout, int read_bits);
+    real     period = zone_period(0);
+    int      start = 30;
+    rc_track track;
+
+    start_medium();
+    setup_loop(0, 0, 3, 'hFF_FFFF, 0, 0);
+    model.reg_write('h020, 600);
+    model.reg_write('h02C, timeout);
+    drive_medium(start, 0, 0);
+    track = new(8.0 * start + real'(model.nco_phase()) / StepUnit - 4.0 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(600, 1);
+    track.write_data(40, 0);
+    tracks.push_back(track);
+    drive_medium(int'((4 + read_bits) * period / 8.0), 1, 0);
+    drive_medium(100, 0, 0);
+  endtask
+
+  task automatic check_timeout_with_mark();
+    bit bits[$];
+    bit bad;
+    int cause;
+    int wrong = 0;
+
+    // without a timeout the mark is found and the short sector is cut
+    run_unfound_preamble(255, 128 + 16 + 300);
+    check(model.loads.size() == 0 && packets_in_model() == 1, $sformatf(
+          "unfound preamble: %0d loads, %0d packets", model.loads.size(), packets_in_model()));
+    packet_bits(0, bits, bad, cause);
+    check(bits.size() > 280 && bits.size() < 330 && bad && cause == CauseReadEarly, $sformatf(
+          "unfound preamble: %0d bits, cause %0d", bits.size(), cause));
+    foreach (bits[j]) wrong += bits[j] != tracks[0].data[j];
+    check(wrong == 0, $sformatf("unfound preamble: %0d wrong bits", wrong));
+
+    // the same sector with a timeout gives only the timeout packet
+    run_unfound_preamble(40, 128 + 16 + 300);
+    check(packets_in_model() == 1, $sformatf(
+          "timeout after the mark: %0d packets", packets_in_model()));
+    check_timeout_packet(0, "timeout after the mark");
   endtask
 
   // ===========================================================================
@@ -1845,7 +2038,7 @@ module tb_model;
     real     error;
 
     start_medium();
-    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
     model.reg_write('h020, 1000);
     model.reg_write('h024, 403);
 
@@ -1886,7 +2079,7 @@ module tb_model;
     if (model.loads.size() != 2) return;
     check(!model.loads[0].held && model.loads[1].held && model.loads[1].freq_add == 0,
           "split: resume load is not phase only");
-    check(model.loads[1].word == resume_word + 5 + 9, $sformatf(
+    check(model.loads[1].word == resume_word + 6 + 9, $sformatf(
           "split: resume load on word %0d", model.loads[1].word));
     for (int w = servo_word; w < resume_word; w++) begin
       check(model.word_log[w].state == StateWedge && !model.word_log[w].active, $sformatf(
@@ -1894,6 +2087,101 @@ module tb_model;
     end
     error = first_bit_error(second_part, model.word_log[model.loads[1].word]);
     check(abs_real(error) < 0.03, $sformatf("split: resumed phase off by %.4f bit", error));
+  endtask
+
+  // ===========================================================================
+  // Split sectors that end early or have no split
+  // ===========================================================================
+  function automatic rc_track split_track(int start, real period, int data_bits);
+    rc_track track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(data_bits, 1);
+    track.write_data(120, 0);
+    return track;
+  endfunction
+
+  task automatic check_split_ends();
+    real     period = zone_period(0);
+    int      start = 30;
+    int      servo_word = start + 160;
+    rc_track track;
+    bit      bits                     [$];
+    bit      bad;
+    int      cause;
+    int      wrong;
+
+    // read gate falls after the first part and its pad, with no wedge
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h020, 1000);
+    model.reg_write('h024, 403);
+    track = split_track(start, period, 403);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(servo_word - start, 1, 0);
+    drive_medium(100, 0, 0);
+    check(packets_in_model() == 1, $sformatf("split without wedge: %0d packets", packets_in_model()
+          ));
+    packet_bits(0, bits, bad, cause);
+    wrong = 0;
+    foreach (bits[j]) wrong += bits[j] != track.data[j];
+    check(bits.size() == 403 && bad && cause == CauseReadEarly && wrong == 0, $sformatf(
+          "split without wedge: %0d bits, %0d wrong, bad %0d, cause %0d",
+          bits.size(),
+          wrong,
+          bad,
+          cause
+          ));
+
+    // resume without a second preamble times out
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h020, 1000);
+    model.reg_write('h024, 403);
+    model.reg_write('h02C, 8);
+    track = split_track(start, period, 403);
+    track.to_time = 8.0 * servo_word;
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(servo_word - start, 1, 0);
+    drive_medium(20, 1, 1);
+    drive_medium(60, 1, 0);
+    check_search_states("resume timeout", servo_word + 20, servo_word + 20 + 16);
+    drive_medium(100, 0, 0);
+    check(packets_in_model() == 1, $sformatf("resume timeout: %0d packets", packets_in_model()));
+    packet_bits(0, bits, bad, cause);
+    wrong = 0;
+    foreach (bits[j]) wrong += bits[j] != track.data[j];
+    check(bits.size() == 403 && bad && cause == CauseNoPreamble && wrong == 0, $sformatf(
+          "resume timeout: %0d bits, %0d wrong, bad %0d, cause %0d", bits.size(), wrong, bad, cause
+          ));
+    check(model.beats.size() == 51 && model.beats[50].keep == 8'h07, $sformatf(
+          "resume timeout: %0d beats", model.beats.size()));
+
+    // a split at the sector length is no split, so the servo gate ends it
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h020, 1000);
+    model.reg_write('h024, 1000);
+    track = split_track(start, period, 1000);
+    track.to_time = 8.0 * servo_word;
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(servo_word - start, 1, 0);
+    drive_medium(20, 1, 1);
+    drive_medium(60, 1, 0);
+    drive_medium(100, 0, 0);
+    check(model.word_log[servo_word].state == StateIdle && model.loads.size() == 1, $sformatf(
+          "split at the sector length: state %0d on the servo word, %0d loads",
+          model.word_log[servo_word].state,
+          model.loads.size()
+          ));
+    check(packets_in_model() == 1, $sformatf(
+          "split at the sector length: %0d packets", packets_in_model()));
+    packet_bits(0, bits, bad, cause);
+    check(bits.size() > 480 && bits.size() < 520 && bad && cause == CauseServoEarly, $sformatf(
+          "split at the sector length: %0d bits, cause %0d", bits.size(), cause));
   endtask
 
   // ===========================================================================
@@ -1919,7 +2207,7 @@ module tb_model;
     bit expected[7] = '{0, 1, 0, 1, 0, 0, 1};
 
     start_medium();
-    setup_loop(2, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    setup_loop(2, 0, 3, hit_threshold(16), AcqGains, TrkGains);
     model.reg_write('h020, 300);
 
     // fresh, held, forced by PRESET_ON_READ, held but cut short
@@ -1986,7 +2274,7 @@ module tb_model;
 
     // magnitude of the last window at the right gain
     start_medium();
-    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
     track = new(8.0 * start - 4.4 * period, period);
     track.write_preamble(128);
     track.write_mark(Mark, 16);
@@ -1999,18 +2287,18 @@ module tb_model;
     start_medium();
     tracks.push_back(track);
     medium_gain = 1.25;
-    setup_loop(0, 0, 3, 20 * 16 * 127, AcqGains, TrkGains);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
     model.reg_write('h118, reference_magnitude);
     model.reg_write('h030, 32'h0E80_0650);
     model.reg_write('h004, 32'h0000_0480);
     drive_medium(start, 0, 0);
     drive_medium(int'(3000 * period / 8.0), 1, 0);
 
-    // first window ends on word start + 1, so the code moves after edge start + 11
+    // first window ends on word start + 2, so the code moves after edge start + 12
     foreach (codes[w]) begin
       if (first_change < 0 && codes[w] != 128) first_change = w;
     end
-    check(first_change == start + 11, $sformatf(
+    check(first_change == start + 12, $sformatf(
           "gain loop: first code change after edge %0d", first_change));
     ideal = int'($floor(128.0 - 32.0 * $ln(1.25) / $ln(2.0) + 0.5));
     last_code = codes[codes.size()-1];
@@ -2019,6 +2307,107 @@ module tb_model;
           "gain loop: code %0d, ideal %0d", last_code, ideal));
     check(model.reg_read('h088) == {16'(model.dc_estimate()), 8'd0, 8'(last_code)},
           "gain loop: VGA_DC");
+    void'(check_gain_path("gain loop", 'h50, 6));
+  endtask
+
+  // A after the last tone update, rebuilt from the traced samples. Returns the
+  // number of updates that hit the 16-bit limit.
+  function automatic int check_gain_path(string label, int kg, int eg);
+    longint              gain_of_word     [longint];
+    int                  levels           [3] = '{-2, 0, 2};
+    longint              gain;
+    longint              from;
+    int                  saturated = 0;
+    int                  wrong = 0;
+    longint              first_wrong = -1;
+    nrc_word_obs_t       source;
+    logic          [7:0] shown;
+
+    check(model.loads.size() > 0, $sformatf("%s: no load", label));
+    if (model.loads.size() == 0) return 0;
+    from = model.loads[0].word + 1;
+
+    // G of every word from the slicer decisions
+    foreach (model.trace_z[j]) begin
+      int z = model.trace_z[j];
+      int c = levels[0];
+      for (int i = 1; i < 3; i++) if (2 * z >= 8 * (levels[i-1] + levels[i])) c = levels[i];
+      if (!gain_of_word.exists(model.trace_word[j])) gain_of_word[model.trace_word[j]] = 0;
+      gain_of_word[model.trace_word[j]] += c * (z - 8 * c);
+    end
+
+    gain = model.word_log[from-1].gain;
+    for (longint w = from; w < model.word_log.size(); w++) begin
+      source = model.word_log[w-9];
+      if (source.read_gate && !source.servo_gate
+          && (source.state == StateAcquire || source.state == StateTrack)) begin
+        longint term = gain_of_word.exists(w - 9) ? gain_of_word[w-9] : 0;
+        term = (term * kg) >>> eg;
+        if (term > 32767 || term < -32768) saturated++;
+        if (term > 32767) term = 32767;
+        if (term < -32768) term = -32768;
+        gain -= term;
+        if (gain < 0) gain = 0;
+        if (gain > 65535) gain = 65535;
+      end
+      shown = model.word_log[w-1].gain[15:8];
+      if (model.word_log[w].gain != gain || model.word_log[w].vga != shown) begin
+        if (first_wrong < 0) first_wrong = w;
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "%s: %0d words off the rebuilt gain, first %0d", label, wrong, first_wrong));
+    return saturated;
+  endfunction
+
+  // ===========================================================================
+  // Gain updates at their limits
+  // ===========================================================================
+  task automatic check_gain_limits();
+    real     period = zone_period(0);
+    int      start = 30;
+    rc_track track;
+    int      saturated;
+
+    // start load, then tone updates limited to 16 bits
+    start_medium();
+    setup_loop(0, 0, 3, 0, 0, 0);
+    model.reg_write('h118, 32'hFF_FFFF);
+    model.reg_write('h030, 32'h00FF_0000);
+    model.reg_write('h004, 32'h0000_0480);
+    model.reg_write('h104, 32'h3010);
+    drive_medium(start, 0, 0);
+    drive_medium(40, 1, 0);
+    check(model.word_log[start].gain == 'h8000 && model.word_log[start+1].gain == 'h1000,
+          "gain limits: start load from the zone VGA field");
+    check(model.word_log[start+10].gain == 'h1000 && model.word_log[start+11].gain == 'h8FFF,
+          $sformatf("gain limits: first tone update gives 0x%h", model.word_log[start+11].gain));
+    check(model.word_log[start+12].gain == 'h8FFF && model.word_log[start+13].gain == 'hFFFF,
+          $sformatf("gain limits: second tone update gives 0x%h", model.word_log[start+13].gain));
+    check(codes[start+11] == 16 && codes[start+12] == 'h8F && codes[start+14] == 'hFF,
+          "gain limits: codes of the tone updates");
+
+    // without AGC the integrator follows the zone field at once
+    model.reg_write('h004, 32'h0000_0400);
+    check(model.gain_int() == 'h1000 && model.vga_code() == 16, $sformatf(
+          "gain limits: A is 0x%h with AGC off", model.gain_int()));
+
+    // decision-directed updates limited to 16 bits on a clipped signal
+    start_medium();
+    medium_gain = 4.0;
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(600, 1);
+    tracks.push_back(track);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h030, 32'h0000_00FF);
+    model.reg_write('h004, 32'h0000_0480);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(500 * period / 8.0), 1, 0);
+    saturated = check_gain_path("gain limits", 'hFF, 0);
+    check(saturated > 0, "gain limits: no decision-directed update reached the limit");
   endtask
 
   // ===========================================================================
@@ -2056,14 +2445,18 @@ module tb_model;
     if (test_name != "datapath") begin
       check_cordic();
       check_tone_table();
+      check_image_removal();
       check_fit();
       check_preamble_loads();
       check_tracking();
       check_loss_of_lock();
       check_no_preamble();
+      check_timeout_with_mark();
       check_split_sector();
+      check_split_ends();
       check_held_frequency();
       check_gain_loop();
+      check_gain_limits();
     end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);

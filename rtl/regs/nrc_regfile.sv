@@ -188,6 +188,7 @@ module nrc_regfile
     cfg.acq_bits       = 16'd256;
     cfg.pre_timeout    = 8'd32;
     cfg.lock_words     = 8'd32;
+    cfg.lock_thresh    = 24'hFF_FFFF;
     cfg.eq_tap[3]      = 10'sd32;
     cfg.target.coef[0] = 3'sd1;
     cfg.target.coef[2] = -3'sd1;
