@@ -23,6 +23,13 @@ class nrc_env;
   // NCO bits per word with the read gate high
   int                     bits_per_word[int];
 
+  // CTRL.ZONE as written, and the packet count when it last changed
+  int                     ctrl_zone;
+  int                     zone_changed_at;
+
+  // per-word observables kept by every new model
+  bit                     log_words;
+
   function new(virtual nrc_tb_if vif);
     this.vif   = vif;
     apb        = new(vif);
@@ -135,7 +142,10 @@ class nrc_env;
   task core_reset_release();
     source.restart();
     model = new();
+    model.log_words = log_words;
     scoreboard.restart(model);
+    ctrl_zone       = 0;
+    zone_changed_at = scoreboard.packets.size();
     code_seen       = 1'b0;
     release_pending = 1'b1;
     while (release_pending) @(negedge vif.clk);
@@ -148,7 +158,10 @@ class nrc_env;
   function void core_reset_release_now();
     source.restart();
     model = new();
+    model.log_words = log_words;
     scoreboard.restart(model);
+    ctrl_zone           = 0;
+    zone_changed_at     = scoreboard.packets.size();
     code_seen           = 1'b0;
     release_pending     = 1'b0;
     edges_since_release = vif.clk ? -1 : 0;
@@ -165,7 +178,21 @@ class nrc_env;
     apb.write(12'(addr), data, err);
     if (err) fail_test($sformatf("write of 0x%08x to 0x%03x returned PSLVERR", data, addr));
     model.reg_write(addr, data);
+    if ((addr & 'hFFC) == nrc_off_ctrl()) note_zone(int'((data >> nrc_ctrl_zone_shift()) & 'hF));
   endtask
+
+  function void note_zone(int zone);
+    if (zone != ctrl_zone) zone_changed_at = scoreboard.packets.size();
+    ctrl_zone = zone;
+  endfunction
+
+  // STATUS.FREQ_VALID once the pipeline has drained: set by a packet without
+  // BAD, cleared by a bad one and by a change of zone
+  function bit expected_freq_valid();
+    int count = scoreboard.packets.size();
+    if (count <= zone_changed_at) return 1'b0;
+    return !scoreboard.packets[count-1].bad;
+  endfunction
 
   task reg_read(int unsigned addr, output logic [31:0] data);
     bit err;

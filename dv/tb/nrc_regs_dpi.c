@@ -1,6 +1,6 @@
-/* ====================================================================== * nrc_regs_dpi.c : register offsets and fields for the testbench
- * =============================================================================
- */
+/* =============================================================================
+ * nrc_regs_dpi.c : register offsets and fields for the testbench
+ * ============================================================================= */
 
 /* The path is relative to this file so that the build folder does not matter. */
 #include "../../sw/nrc_regs.h"
@@ -10,10 +10,9 @@
 extern "C" {
 #endif
 
-/* ---------------------------------------------------------------------------
+/* =============================================================================
  * Offsets
- * ---------------------------------------------------------------------------
- */
+ * ============================================================================= */
 int nrc_off_id(void)            { return NRC_ID; }
 int nrc_off_ctrl(void)          { return NRC_CTRL; }
 int nrc_off_phase_preset(void)  { return NRC_PHASE_PRESET; }
@@ -48,46 +47,59 @@ int nrc_off_zone_thresh(int z)  { return NRC_ZONE_THRESH(z); }
 int nrc_off_zone_target(int z)  { return NRC_ZONE_TARGET(z); }
 int nrc_id_value(void)          { return (int)NRC_ID_VALUE; }
 
-/* The VGA preset is now field VGA of ZONE_CFGz at bit 0. A plain 8-bit write
- * through this offset also clears WIN32 and sets WIN_COUNT to 0, which is
- * outside its range of 2 to 6, so it suits preset mode only. */
-int nrc_off_zone_vga(int z)     { return NRC_ZONE_CFG(z); }
-
-/* ---------------------------------------------------------------------------
+/* =============================================================================
  * Field shifts
- * ---------------------------------------------------------------------------
- */
-int nrc_ctrl_zone_shift(void)         { return NRC_CTRL_ZONE_SHIFT; }
-int nrc_ctrl_preset_mode_shift(void)  { return NRC_CTRL_PRESET_MODE_SHIFT; }
-int nrc_ctrl_dc_en_shift(void)        { return NRC_CTRL_DC_EN_SHIFT; }
-int nrc_ctrl_postcoder_shift(void)    { return NRC_CTRL_POSTCODER_SHIFT; }
-int nrc_target_f0_shift(void)         { return NRC_TARGET_F0_SHIFT; }
-int nrc_target_f1_shift(void)         { return NRC_TARGET_F1_SHIFT; }
-int nrc_target_f2_shift(void)         { return NRC_TARGET_F2_SHIFT; }
-int nrc_target_f3_shift(void)         { return NRC_TARGET_F3_SHIFT; }
-int nrc_target_u_shift(void)          { return NRC_TARGET_U_SHIFT; }
-int nrc_sync_ctrl_length_shift(void)  { return NRC_SYNC_CTRL_LENGTH_SHIFT; }
-int nrc_sync_ctrl_tolerance_shift(void) { return NRC_SYNC_CTRL_TOLERANCE_SHIFT; }
-int nrc_sync_win_lo_shift(void)       { return NRC_SYNC_WIN_LO_SHIFT; }
-int nrc_sync_win_hi_shift(void)       { return NRC_SYNC_WIN_HI_SHIFT; }
-int nrc_ctrl_agc_en_shift(void)       { return NRC_CTRL_AGC_EN_SHIFT; }
-int nrc_ctrl_preset_on_read_shift(void) { return NRC_CTRL_PRESET_ON_READ_SHIFT; }
-int nrc_agc_gain_kg_shift(void)       { return NRC_AGC_GAIN_KG_SHIFT; }
-int nrc_agc_gain_eg_shift(void)       { return NRC_AGC_GAIN_EG_SHIFT; }
-int nrc_agc_gain_kt_shift(void)       { return NRC_AGC_GAIN_KT_SHIFT; }
-int nrc_agc_gain_et_shift(void)       { return NRC_AGC_GAIN_ET_SHIFT; }
-int nrc_status_acq_state_shift(void)  { return NRC_STATUS_ACQ_STATE_SHIFT; }
-int nrc_status_freq_valid_shift(void) { return NRC_STATUS_FREQ_VALID_SHIFT; }
-int nrc_zone_cfg_vga_shift(void)      { return NRC_ZONE_CFG_VGA_SHIFT; }
-int nrc_zone_cfg_win32_shift(void)    { return NRC_ZONE_CFG_WIN32_SHIFT; }
-int nrc_zone_cfg_win_count_shift(void) { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
-int nrc_zone_gain_kp_shift(void)      { return NRC_ZONE_ACQ_KP_SHIFT; }
-int nrc_zone_gain_ep_shift(void)      { return NRC_ZONE_ACQ_EP_SHIFT; }
-int nrc_zone_gain_ki_shift(void)      { return NRC_ZONE_ACQ_KI_SHIFT; }
-int nrc_zone_gain_ei_shift(void)      { return NRC_ZONE_ACQ_EI_SHIFT; }
-=======
-int nrc_dc_ctrl_shift_shift(void)     { return NRC_DC_CTRL_SHIFT_SHIFT; }
-int nrc_vga_dc_dc_shift(void)         { return NRC_VGA_DC_DC_SHIFT; }
+ * ============================================================================= */
+int nrc_ctrl_zone_shift(void)             { return NRC_CTRL_ZONE_SHIFT; }
+int nrc_ctrl_preset_mode_shift(void)      { return NRC_CTRL_PRESET_MODE_SHIFT; }
+int nrc_ctrl_preset_on_read_shift(void)   { return NRC_CTRL_PRESET_ON_READ_SHIFT; }
+int nrc_ctrl_dc_en_shift(void)            { return NRC_CTRL_DC_EN_SHIFT; }
+int nrc_ctrl_agc_en_shift(void)           { return NRC_CTRL_AGC_EN_SHIFT; }
+int nrc_ctrl_adapt_en_shift(void)         { return NRC_CTRL_ADAPT_EN_SHIFT; }
+int nrc_ctrl_postcoder_shift(void)        { return NRC_CTRL_POSTCODER_SHIFT; }
+int nrc_dc_ctrl_shift_shift(void)         { return NRC_DC_CTRL_SHIFT_SHIFT; }
+int nrc_target_f0_shift(void)             { return NRC_TARGET_F0_SHIFT; }
+int nrc_target_f1_shift(void)             { return NRC_TARGET_F1_SHIFT; }
+int nrc_target_f2_shift(void)             { return NRC_TARGET_F2_SHIFT; }
+int nrc_target_f3_shift(void)             { return NRC_TARGET_F3_SHIFT; }
+int nrc_target_u_shift(void)              { return NRC_TARGET_U_SHIFT; }
+int nrc_sync_ctrl_length_shift(void)      { return NRC_SYNC_CTRL_LENGTH_SHIFT; }
+int nrc_sync_ctrl_tolerance_shift(void)   { return NRC_SYNC_CTRL_TOLERANCE_SHIFT; }
+int nrc_sync_win_lo_shift(void)           { return NRC_SYNC_WIN_LO_SHIFT; }
+int nrc_sync_win_hi_shift(void)           { return NRC_SYNC_WIN_HI_SHIFT; }
+int nrc_agc_gain_kg_shift(void)           { return NRC_AGC_GAIN_KG_SHIFT; }
+int nrc_agc_gain_eg_shift(void)           { return NRC_AGC_GAIN_EG_SHIFT; }
+int nrc_agc_gain_kt_shift(void)           { return NRC_AGC_GAIN_KT_SHIFT; }
+int nrc_agc_gain_et_shift(void)           { return NRC_AGC_GAIN_ET_SHIFT; }
+int nrc_status_attempt_shift(void)        { return NRC_STATUS_ATTEMPT_SHIFT; }
+int nrc_status_packet_shift(void)         { return NRC_STATUS_PACKET_SHIFT; }
+int nrc_status_hold_shift(void)           { return NRC_STATUS_HOLD_SHIFT; }
+int nrc_status_acq_state_shift(void)      { return NRC_STATUS_ACQ_STATE_SHIFT; }
+int nrc_status_freq_valid_shift(void)     { return NRC_STATUS_FREQ_VALID_SHIFT; }
+int nrc_vga_dc_vga_shift(void)            { return NRC_VGA_DC_VGA_SHIFT; }
+int nrc_vga_dc_dc_shift(void)             { return NRC_VGA_DC_DC_SHIFT; }
+int nrc_zone_cfg_vga_shift(void)          { return NRC_ZONE_CFG_VGA_SHIFT; }
+int nrc_zone_cfg_win32_shift(void)        { return NRC_ZONE_CFG_WIN32_SHIFT; }
+int nrc_zone_cfg_win_count_shift(void)    { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
+int nrc_zone_acq_kp_shift(void)           { return NRC_ZONE_ACQ_KP_SHIFT; }
+int nrc_zone_acq_ep_shift(void)           { return NRC_ZONE_ACQ_EP_SHIFT; }
+int nrc_zone_acq_ki_shift(void)           { return NRC_ZONE_ACQ_KI_SHIFT; }
+int nrc_zone_acq_ei_shift(void)           { return NRC_ZONE_ACQ_EI_SHIFT; }
+int nrc_zone_trk_kp_shift(void)           { return NRC_ZONE_TRK_KP_SHIFT; }
+int nrc_zone_trk_ep_shift(void)           { return NRC_ZONE_TRK_EP_SHIFT; }
+int nrc_zone_trk_ki_shift(void)           { return NRC_ZONE_TRK_KI_SHIFT; }
+int nrc_zone_trk_ei_shift(void)           { return NRC_ZONE_TRK_EI_SHIFT; }
+
+/* =============================================================================
+ * Field values
+ * ============================================================================= */
+int nrc_acq_state_idle(void)      { return NRC_ACQ_STATE_IDLE; }
+int nrc_acq_state_preset(void)    { return NRC_ACQ_STATE_PRESET; }
+int nrc_acq_state_search(void)    { return NRC_ACQ_STATE_SEARCH; }
+int nrc_acq_state_load(void)      { return NRC_ACQ_STATE_LOAD; }
+int nrc_acq_state_acquire(void)   { return NRC_ACQ_STATE_ACQUIRE; }
+int nrc_acq_state_track(void)     { return NRC_ACQ_STATE_TRACK; }
+int nrc_acq_state_wedge(void)     { return NRC_ACQ_STATE_WEDGE; }
 
 #ifdef __cplusplus
 }

@@ -18,15 +18,18 @@ class nrc_scoreboard;
   nrc_model      model;
 
   // delivered, not yet compared
-  nrc_dut_beat_t pending           [$];
+  nrc_dut_beat_t pending            [$];
 
-  // rules in force
+  // rules in force, and beats left unchecked for a run against the written
+  // data alone
+  bit            model_off;
   bit            allow_overflow;
   bit            check_latency;
+  int            latency_exempt_beat     = -1;
   int            zone;
 
   // delivered packets
-  nrc_packet     packets           [$];
+  nrc_packet     packets            [$];
   nrc_packet     open_packet;
 
   // beats of the model packet consumed, and whether the rest was replaced
@@ -111,7 +114,7 @@ class nrc_scoreboard;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (want.keep[lane]) begin
         int latency = int'(got.word - want.word[lane]);
-        if (check_latency) begin
+        if (check_latency && model_beat_index != latency_exempt_beat) begin
           if (!latency_max.exists(zone) || latency > latency_max[zone]) latency_max[zone] = latency;
           if (latency > LatencyLimit)
             fail_test($sformatf("beat %0d lane %0d: latency %0d", beats_compared, lane, latency));
@@ -123,6 +126,11 @@ class nrc_scoreboard;
   // Compare as far as both sides allow. The model packet of an overflowed
   // packet is consumed up to its last beat once the end beat is seen.
   function void compare();
+    if (model_off) begin
+      pending.delete();
+      model.beats.delete();
+      return;
+    end
     forever begin
       if (skip_model_packet) begin
         nrc_exp_beat_t dropped;

@@ -21,20 +21,38 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_off_sync_win();
   import "DPI-C" function int nrc_off_sector_bits();
   import "DPI-C" function int nrc_off_split_bits();
+  import "DPI-C" function int nrc_off_acq_bits();
+  import "DPI-C" function int nrc_off_pre_timeout();
+  import "DPI-C" function int nrc_off_agc_gain();
+  import "DPI-C" function int nrc_off_lock_words();
+  import "DPI-C" function int nrc_off_lock_thresh();
+  import "DPI-C" function int nrc_off_phase_adj();
   import "DPI-C" function int nrc_off_eq_tap(int i);
   import "DPI-C" function int nrc_off_status();
   import "DPI-C" function int nrc_off_nco_step();
   import "DPI-C" function int nrc_off_vga_dc();
+  import "DPI-C" function int nrc_off_freq_int();
   import "DPI-C" function int nrc_off_packets();
   import "DPI-C" function int nrc_off_bad_packets();
+  import "DPI-C" function int nrc_off_load_phase();
+  import "DPI-C" function int nrc_off_load_mag();
   import "DPI-C" function int nrc_off_zone_step(int z);
-  import "DPI-C" function int nrc_off_zone_vga(int z);
+  import "DPI-C" function int nrc_off_zone_cfg(int z);
+  import "DPI-C" function int nrc_off_zone_tone(int z);
+  import "DPI-C" function int nrc_off_zone_acq(int z);
+  import "DPI-C" function int nrc_off_zone_trk(int z);
+  import "DPI-C" function int nrc_off_zone_thresh(int z);
+  import "DPI-C" function int nrc_off_zone_target(int z);
   import "DPI-C" function int nrc_id_value();
 
   import "DPI-C" function int nrc_ctrl_zone_shift();
   import "DPI-C" function int nrc_ctrl_preset_mode_shift();
+  import "DPI-C" function int nrc_ctrl_preset_on_read_shift();
   import "DPI-C" function int nrc_ctrl_dc_en_shift();
+  import "DPI-C" function int nrc_ctrl_agc_en_shift();
+  import "DPI-C" function int nrc_ctrl_adapt_en_shift();
   import "DPI-C" function int nrc_ctrl_postcoder_shift();
+  import "DPI-C" function int nrc_dc_ctrl_shift_shift();
   import "DPI-C" function int nrc_target_f0_shift();
   import "DPI-C" function int nrc_target_f1_shift();
   import "DPI-C" function int nrc_target_f2_shift();
@@ -44,8 +62,36 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_sync_ctrl_tolerance_shift();
   import "DPI-C" function int nrc_sync_win_lo_shift();
   import "DPI-C" function int nrc_sync_win_hi_shift();
-  import "DPI-C" function int nrc_dc_ctrl_shift_shift();
+  import "DPI-C" function int nrc_agc_gain_kg_shift();
+  import "DPI-C" function int nrc_agc_gain_eg_shift();
+  import "DPI-C" function int nrc_agc_gain_kt_shift();
+  import "DPI-C" function int nrc_agc_gain_et_shift();
+  import "DPI-C" function int nrc_status_attempt_shift();
+  import "DPI-C" function int nrc_status_packet_shift();
+  import "DPI-C" function int nrc_status_hold_shift();
+  import "DPI-C" function int nrc_status_acq_state_shift();
+  import "DPI-C" function int nrc_status_freq_valid_shift();
+  import "DPI-C" function int nrc_vga_dc_vga_shift();
   import "DPI-C" function int nrc_vga_dc_dc_shift();
+  import "DPI-C" function int nrc_zone_cfg_vga_shift();
+  import "DPI-C" function int nrc_zone_cfg_win32_shift();
+  import "DPI-C" function int nrc_zone_cfg_win_count_shift();
+  import "DPI-C" function int nrc_zone_acq_kp_shift();
+  import "DPI-C" function int nrc_zone_acq_ep_shift();
+  import "DPI-C" function int nrc_zone_acq_ki_shift();
+  import "DPI-C" function int nrc_zone_acq_ei_shift();
+  import "DPI-C" function int nrc_zone_trk_kp_shift();
+  import "DPI-C" function int nrc_zone_trk_ep_shift();
+  import "DPI-C" function int nrc_zone_trk_ki_shift();
+  import "DPI-C" function int nrc_zone_trk_ei_shift();
+
+  import "DPI-C" function int nrc_acq_state_idle();
+  import "DPI-C" function int nrc_acq_state_preset();
+  import "DPI-C" function int nrc_acq_state_search();
+  import "DPI-C" function int nrc_acq_state_load();
+  import "DPI-C" function int nrc_acq_state_acquire();
+  import "DPI-C" function int nrc_acq_state_track();
+  import "DPI-C" function int nrc_acq_state_wedge();
 
   // ===========================================================================
   // Verdict
@@ -102,6 +148,8 @@ package nrc_tb_pkg;
     ExpectReadEarly,
     ExpectServoEarly,
     ExpectSyncMiss,
+    ExpectNoPreamble,
+    ExpectLossOfLock,
     ExpectOverflow,
     ExpectAny
   } nrc_expect_e;
@@ -114,6 +162,7 @@ package nrc_tb_pkg;
   `include "nrc_test_base.svh"
   `include "nrc_tests_reset.svh"
   `include "nrc_tests_flow.svh"
+  `include "nrc_tests_loop.svh"
   `include "nrc_tests.svh"
 
 endpackage

@@ -58,25 +58,101 @@ class nrc_eq_case;
 endclass
 
 // One acquisition attempt and what it is expected to deliver. The writer is
-// null for an attempt with no sector.
+// null for an attempt with no sector. A split sector has a second writer for
+// the part after the wedge.
 class nrc_sector_plan;
   nrc_sector_writer writer;
+  nrc_sector_writer resync;
   nrc_expect_e      expect_kind;
+  int               zone;
   real              samples_per_bit;
+  real              frequency_offset;
 
-  // preamble start in samples, words of the gate rise and of the end
+  // data bits expected in the packet, and how many of them must equal the
+  // written ones (negative for all)
+  bit               data             [$];
+  int               checked_bits          = -1;
+
+  // preamble start in samples, words of the gate rise and of the end, gate
+  // rise in bits after the preamble start
   real              start_time;
+  real              gate_offset;
   longint           gate_rise;
   longint           gate_end;
 
+  // wedge of a split sector, and the resync preamble start in samples
+  longint           servo_rise            = -1;
+  longint           servo_fall            = -1;
+  real              resync_offset;
+  real              resync_time;
+
+  // written bit from which the medium is shifted by step_shift bits
+  int               step_bit              = -1;
+  real              step_shift;
+
+  // written bit from which the noise rises to noise_snr
+  int               noise_bit             = -1;
+  real              noise_snr;
+
+  // words the gate stays high past the pad, for a loop that may have drifted
+  longint           hold_words            = 0;
+
   // written bit sampled first by the start word, and the expected mark and
-  // data bit 0 relative to B
+  // data bit 0 relative to B, in preset mode
   int               first_bit;
   longint           mark_offset;
   longint           data_offset;
 endclass
 
+// Zone entry as programmed, with gains as mantissa and exponent
+typedef struct {
+  int unsigned step;
+  int unsigned vga;
+  bit          win32;
+  int unsigned win_count;
+  int unsigned tone_inc;
+  int unsigned acq_kp;
+  int unsigned acq_ep;
+  int unsigned acq_ki;
+  int unsigned acq_ei;
+  int unsigned trk_kp;
+  int unsigned trk_ep;
+  int unsigned trk_ki;
+  int unsigned trk_ei;
+  int unsigned pre_thresh;
+  int unsigned tone_target;
+} nrc_zone_setup_t;
+
 class nrc_test_base;
+
+  // ===========================================================================
+  // Acquisition settings per zone
+  // ===========================================================================
+  // Each row is {WIN32, WIN_COUNT, acquisition KP, EP, KI, EI, tracking KP,
+  // EP, KI, EI}. They were the best of a grid run on the reference model at
+  // 26 dB with offsets of 0 and +-0.4 %, among the windows whose load still
+  // lands ahead of the mark when the gate rises 8 bits into the preamble. KI
+  // is at its cap (255 with EI at 0) in every zone.
+  // verilog_format: off
+  int unsigned zone_table[Zones][10] = '{
+    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{1, 3,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0}
+  };
+  // verilog_format: on
 
   nrc_env                env;
   nrc_eq_case            eq_case;
@@ -84,14 +160,18 @@ class nrc_test_base;
   string                 case_dir             = "dv/tests/cases";
 
   nrc_sector_plan        plans           [$];
+  nrc_zone_setup_t       zone_setup      [Zones];
 
   // settings of the current configuration, with the gate offset in bits
   // from the preamble start
   int                    zone;
   int                    postcoder            = 2;
   bit                    dc_enable            = 1'b0;
+  bit                    preset_mode          = 1'b1;
+  bit                    preset_on_read       = 1'b0;
   real                   gate_offset          = 4.0;
   int unsigned           sector_bits          = 4096;
+  int unsigned           split_bits           = 0;
   int unsigned           sync_length          = 16;
   logic           [31:0] sync_pattern         = 32'h0000_4F1B;
   int unsigned           tolerance            = 0;
@@ -101,6 +181,15 @@ class nrc_test_base;
   int unsigned           lead_words           = 24;
   int unsigned           phase_preset;
   real                   samples_per_bit;
+
+  // acquisition settings, with the loss-of-lock threshold given as a mean
+  // slicer error per bit
+  int unsigned           acq_bits             = 256;
+  int unsigned           pre_timeout          = 32;
+  int unsigned           lock_words           = 32;
+  real                   lock_error_per_bit   = 10.0;
+  int unsigned           phase_adjust         = 0;
+  real                   threshold_fraction   = 0.8;
 
   // progress, and the first word after every placed sector
   int                    packets_checked;
@@ -114,15 +203,20 @@ class nrc_test_base;
   // Run
   // ===========================================================================
   task run(virtual nrc_tb_if vif);
+    int unsigned model_off;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("cases=%s", case_dir));
     nrc_random::seed(seed);
     env = new(vif);
+    if ($value$plusargs("model_off=%d", model_off)) env.scoreboard.model_off = model_off != 0;
+    reset_zone_setup();
     env.start();
     power_on_reset();
     body();
     $display("checked: %0d packets, %0d beats against the model, %0d data bits against the sectors",
              env.scoreboard.packets.size(), env.scoreboard.beats_compared, bits_checked);
+    if (env.scoreboard.model_off)
+      fail_test("beats were not compared with the model (+model_off=1)");
     pass_test();
   endtask
 
@@ -135,13 +229,127 @@ class nrc_test_base;
   endtask
 
   // ===========================================================================
+  // Zone entries
+  // ===========================================================================
+  static function int unsigned reset_step(int z);
+    return int'($floor(real'(1 << 27) / real'(16 + z) + 0.5));
+  endfunction
+
+  static function int unsigned reset_tone(int z);
+    return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
+  endfunction
+
+  // Register reset values, with the loop entries left at zero
+  function void reset_zone_setup();
+    foreach (zone_setup[z]) begin
+      nrc_zone_setup_t setup;
+      setup.step        = reset_step(z);
+      setup.vga         = 128;
+      setup.win32       = 1'b0;
+      setup.win_count   = 3;
+      setup.tone_inc    = reset_tone(z);
+      setup.acq_kp      = 0;
+      setup.acq_ep      = 0;
+      setup.acq_ki      = 0;
+      setup.acq_ei      = 0;
+      setup.trk_kp      = 0;
+      setup.trk_ep      = 0;
+      setup.trk_ki      = 0;
+      setup.trk_ei      = 0;
+      setup.pre_thresh  = 0;
+      setup.tone_target = 0;
+      zone_setup[z]     = setup;
+    end
+  endfunction
+
+  // Window magnitude of the 2T preamble at VGA code 128. The fundamental of
+  // the Lorentzian read signal has amplitude A*(pi*D/2)*exp(-pi*D/4) for
+  // PW50/T = D. The correlator sums N samples of 4x that against a tone of
+  // amplitude 127, the image removal scales the sum by 127*N/4096, and the
+  // CORDIC gain is 1.647.
+  function real preamble_magnitude(int window);
+    real pi = 3.14159265358979;
+    real density = eq_case.density;
+    real tone = eq_case.amplitude * (pi * density / 2.0) * $exp(-pi * density / 4.0);
+    real sum = real'(window) * 127.0 * 4.0 * tone / 2.0;
+    return 1.647 * sum * 127.0 * real'(window) / 4096.0;
+  endfunction
+
+  // Acquisition entries of every zone from the table, with thresholds from
+  // the expected preamble magnitude. The threshold keeps a window that is
+  // partly before the preamble out of the fit.
+  function void loop_zone_setup();
+    foreach (zone_setup[z]) begin
+      int window;
+      zone_setup[z].win32       = zone_table[z][0] != 0;
+      zone_setup[z].win_count   = zone_table[z][1];
+      zone_setup[z].acq_kp      = zone_table[z][2];
+      zone_setup[z].acq_ep      = zone_table[z][3];
+      zone_setup[z].acq_ki      = zone_table[z][4];
+      zone_setup[z].acq_ei      = zone_table[z][5];
+      zone_setup[z].trk_kp      = zone_table[z][6];
+      zone_setup[z].trk_ep      = zone_table[z][7];
+      zone_setup[z].trk_ki      = zone_table[z][8];
+      zone_setup[z].trk_ei      = zone_table[z][9];
+      window                    = zone_setup[z].win32 ? 32 : 16;
+      zone_setup[z].tone_target = int'(preamble_magnitude(window));
+      zone_setup[z].pre_thresh  = int'(threshold_fraction * preamble_magnitude(window));
+    end
+  endfunction
+
+  function logic [31:0] zone_cfg_word(int z);
+    return (32'(zone_setup[z].vga) << nrc_zone_cfg_vga_shift()) |
+           (32'(zone_setup[z].win32) << nrc_zone_cfg_win32_shift()) |
+           (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift());
+  endfunction
+
+  function logic [31:0] acq_gain_word(int z);
+    return (32'(zone_setup[z].acq_kp) << nrc_zone_acq_kp_shift()) |
+           (32'(zone_setup[z].acq_ep) << nrc_zone_acq_ep_shift()) |
+           (32'(zone_setup[z].acq_ki) << nrc_zone_acq_ki_shift()) |
+           (32'(zone_setup[z].acq_ei) << nrc_zone_acq_ei_shift());
+  endfunction
+
+  function logic [31:0] trk_gain_word(int z);
+    return (32'(zone_setup[z].trk_kp) << nrc_zone_trk_kp_shift()) |
+           (32'(zone_setup[z].trk_ep) << nrc_zone_trk_ep_shift()) |
+           (32'(zone_setup[z].trk_ki) << nrc_zone_trk_ki_shift()) |
+           (32'(zone_setup[z].trk_ei) << nrc_zone_trk_ei_shift());
+  endfunction
+
+  task write_zone_step(int z, int unsigned step);
+    zone_setup[z].step = step;
+    env.reg_write(nrc_off_zone_step(z), step);
+  endtask
+
+  task write_zone_vga(int z, int unsigned vga);
+    zone_setup[z].vga = vga;
+    env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
+  endtask
+
+  // Every register of one zone entry
+  task write_zone_entry(int z);
+    env.reg_write(nrc_off_zone_step(z), zone_setup[z].step);
+    env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
+    env.reg_write(nrc_off_zone_tone(z), zone_setup[z].tone_inc);
+    env.reg_write(nrc_off_zone_acq(z), acq_gain_word(z));
+    env.reg_write(nrc_off_zone_trk(z), trk_gain_word(z));
+    env.reg_write(nrc_off_zone_thresh(z), zone_setup[z].pre_thresh);
+    env.reg_write(nrc_off_zone_target(z), zone_setup[z].tone_target);
+  endtask
+
+  // ===========================================================================
   // Configuration
   // ===========================================================================
   function int unsigned zone_step(int z);
-    logic [31:0] step = env.model.reg_read(nrc_off_zone_step(z)) & 32'h00FF_FFFF;
+    int unsigned step = zone_setup[z].step & 32'h00FF_FFFF;
     if (step < StepMin) step = StepMin;
     if (step > StepMax) step = StepMax;
     return step;
+  endfunction
+
+  function real zone_samples_per_bit(int z);
+    return real'(zone_step(z)) / real'(1 << StepFrac);
   endfunction
 
   // PHASE_PRESET that puts the first sample of the start word on the bit
@@ -167,8 +375,11 @@ class nrc_test_base;
   endfunction
 
   function logic [31:0] ctrl_word();
-    return (32'(zone) << nrc_ctrl_zone_shift()) | (32'd1 << nrc_ctrl_preset_mode_shift()) |
-           (32'(dc_enable) << nrc_ctrl_dc_en_shift()) | (32'(postcoder) << nrc_ctrl_postcoder_shift());
+    return (32'(zone) << nrc_ctrl_zone_shift()) |
+           (32'(preset_mode) << nrc_ctrl_preset_mode_shift()) |
+           (32'(preset_on_read) << nrc_ctrl_preset_on_read_shift()) |
+           (32'(dc_enable) << nrc_ctrl_dc_en_shift()) |
+           (32'(postcoder) << nrc_ctrl_postcoder_shift());
   endfunction
 
   task load_case(string name);
@@ -197,16 +408,43 @@ class nrc_test_base;
     env.reg_write(nrc_off_sync_ctrl(), control);
     env.reg_write(nrc_off_sync_win(), window);
     env.reg_write(nrc_off_sector_bits(), sector_bits);
+    env.reg_write(nrc_off_split_bits(), split_bits);
   endtask
 
   // Zone selection, rate and phase
   task program_zone(int z);
     zone            = z;
-    samples_per_bit = real'(zone_step(z)) / real'(1 << StepFrac);
+    samples_per_bit = zone_samples_per_bit(z);
     phase_preset    = preset_for(samples_per_bit);
     env.reg_write(nrc_off_ctrl(), ctrl_word());
     env.reg_write(nrc_off_phase_preset(), phase_preset);
     env.scoreboard.zone = z;
+  endtask
+
+  // ===========================================================================
+  // Closed loops
+  // ===========================================================================
+  function int unsigned lock_threshold(int z);
+    real bits_per_word = 8.0 / zone_samples_per_bit(z);
+    return int'(lock_error_per_bit * bits_per_word * real'(lock_words));
+  endfunction
+
+  // Settings shared by every zone, then every zone entry
+  task program_loops();
+    preset_mode = 1'b0;
+    loop_zone_setup();
+    env.reg_write(nrc_off_acq_bits(), acq_bits);
+    env.reg_write(nrc_off_pre_timeout(), pre_timeout);
+    env.reg_write(nrc_off_lock_words(), lock_words);
+    env.reg_write(nrc_off_phase_adj(), phase_adjust);
+    for (int z = 0; z < Zones; z++) write_zone_entry(z);
+  endtask
+
+  // Zone selection in closed-loop mode. The loss-of-lock threshold follows
+  // the bit rate of the zone.
+  task select_loop_zone(int z);
+    env.reg_write(nrc_off_lock_thresh(), lock_threshold(z));
+    program_zone(z);
   endtask
 
   // ===========================================================================
@@ -215,10 +453,22 @@ class nrc_test_base;
   function nrc_sector_plan new_plan(nrc_expect_e expect_kind);
     nrc_sector_plan plan = new();
     plan.expect_kind     = expect_kind;
+    plan.zone            = zone;
     plan.samples_per_bit = samples_per_bit;
+    plan.gate_offset     = gate_offset;
     plan.first_bit       = first_bit_for(samples_per_bit, phase_preset);
     plan.mark_offset     = longint'(128) - plan.first_bit + eq_case.delay;
     plan.data_offset     = plan.mark_offset + sync_length;
+    return plan;
+  endfunction
+
+  // Closed-loop sector at a frequency offset, in parts of the zone's bit rate
+  function nrc_sector_plan loop_plan(nrc_expect_e expect_kind, real frequency_offset,
+                                     real offset_bits);
+    nrc_sector_plan plan = new_plan(expect_kind);
+    plan.frequency_offset = frequency_offset;
+    plan.samples_per_bit  = samples_per_bit / (1.0 + frequency_offset);
+    plan.gate_offset      = offset_bits;
     return plan;
   endfunction
 
@@ -238,33 +488,69 @@ class nrc_test_base;
     return 8.0 * plan.gate_rise + phase + offset * plan.samples_per_bit;
   endfunction
 
-  // Queue a sector. end_offset is the bit (relative to B) whose word ends the
-  // attempt, or negative for a gate held until the pad has been read.
-  function void schedule(nrc_sector_plan plan, longint end_offset = -1, bit servo_end = 1'b0,
-                         real amplitude_scale = 1.0);
-    longint first = env.source.tail_word();
-    real    finish;
+  // Place NRZ bits on the medium, with the part from step_bit on shifted
+  function void place_bits(nrc_sector_plan plan, const ref bit nrz[$], input real start);
+    bit  leading [$];
+    bit  trailing[$];
+    real shift;
 
-    // a sector cut short still has its later transitions on the medium
+    env.source.channel.samples_per_bit = plan.samples_per_bit;
+    if (plan.step_bit < 0 || plan.step_bit >= nrz.size()) begin
+      env.source.channel.place(nrz, start);
+      return;
+    end
+    leading = nrz[0:plan.step_bit-1];
+    trailing = nrz[plan.step_bit:$];
+    shift = plan.step_shift * plan.samples_per_bit;
+    env.source.channel.place(leading, start);
+    env.source.channel.place(trailing, start + plan.step_bit * plan.samples_per_bit + shift);
+  endfunction
+
+  // Noise change at a written bit, and back after the sector
+  function void schedule_noise(nrc_sector_plan plan, real finish);
+    real    instant;
+    real    usual = env.source.channel.snr_db;
+    longint tail = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+    if (plan.noise_bit < 0) return;
+    instant = plan.start_time + plan.noise_bit * plan.samples_per_bit;
+    env.source.change_snr(longint'($floor(instant / 8.0)), plan.noise_snr);
+    env.source.change_snr(tail, usual);
+  endfunction
+
+  // Leave the medium quiet until the last sector has faded, and return the
+  // first word for new segments
+  function longint fresh_medium();
+    longint first = env.source.tail_word();
     if (first < medium_free) begin
       env.source.add(medium_free - first, 1'b0);
       first = medium_free;
     end
+    return first;
+  endfunction
 
-    plan.gate_rise                     = first + lead_words;
-    plan.start_time                    = 8.0 * plan.gate_rise - gate_offset * plan.samples_per_bit;
+  // Queue a sector. end_offset is the bit (relative to B) whose word ends the
+  // attempt, or negative for a gate held until the pad has been read.
+  function void schedule(nrc_sector_plan plan, longint end_offset = -1, bit servo_end = 1'b0,
+                         real amplitude_scale = 1.0);
+    longint first = fresh_medium();
+    real    finish;
+
+    if (plan.writer != null && plan.data.size() == 0) plan.data = plan.writer.data;
+    plan.gate_rise = first + lead_words;
+    plan.start_time = 8.0 * plan.gate_rise - plan.gate_offset * plan.samples_per_bit;
 
     env.source.channel.samples_per_bit = plan.samples_per_bit;
-    env.source.channel.amplitude       = eq_case.amplitude * amplitude_scale;
+    env.source.channel.amplitude = eq_case.amplitude * amplitude_scale;
     if (plan.writer != null) begin
-      env.source.channel.place(plan.writer.nrz, plan.start_time);
+      place_bits(plan, plan.writer.nrz, plan.start_time);
       finish = plan.start_time + (plan.writer.nrz.size() + 2) * plan.samples_per_bit;
     end else begin
       finish = plan.start_time + 64.0 * plan.samples_per_bit;
     end
+    schedule_noise(plan, finish);
 
     if (end_offset >= 0) plan.gate_end = longint'($floor(bit_instant(plan, end_offset) / 8.0));
-    else plan.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    else plan.gate_end = longint'($ceil(finish / 8.0)) + 1 + plan.hold_words;
     medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
 
     env.source.add(lead_words, 1'b1);
@@ -274,6 +560,63 @@ class nrc_test_base;
     end else begin
       env.source.add(plan.gate_end - plan.gate_rise, 1'b1, 1'b1);
     end
+    env.source.add(16, 1'b1);
+    plans.push_back(plan);
+  endfunction
+
+  // A read gate held high for a number of words over a quiet medium
+  function nrc_sector_plan empty_gate(nrc_expect_e expect_kind, longint words);
+    nrc_sector_plan plan = new_plan(expect_kind);
+    longint         first = fresh_medium();
+    plan.gate_rise = first + lead_words;
+    plan.gate_end  = plan.gate_rise + words;
+    env.source.add(lead_words, 1'b1);
+    env.source.add(words, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    medium_free = plan.gate_end + 16;
+    plans.push_back(plan);
+    return plan;
+  endfunction
+
+  // Split sector. The servo gate rises once the pad after the first part
+  // has been written and stays high for wedge_words, while the wedge holds
+  // random bits. The resync preamble starts resync_offset bits before the
+  // servo gate falls.
+  function void schedule_split(nrc_sector_plan plan, longint wedge_words);
+    longint first = fresh_medium();
+    real    spb = plan.samples_per_bit;
+    real    part_end;
+    real    wedge_start;
+    real    finish;
+    int     wedge_bits;
+    bit     wedge_nrz                  [$];
+
+    plan.data = plan.writer.data;
+    foreach (plan.resync.data[i]) plan.data.push_back(plan.resync.data[i]);
+    plan.gate_rise                     = first + lead_words;
+    plan.start_time                    = 8.0 * plan.gate_rise - plan.gate_offset * spb;
+    env.source.channel.samples_per_bit = spb;
+    env.source.channel.amplitude       = eq_case.amplitude;
+
+    // first part, wedge and resumed part
+    place_bits(plan, plan.writer.nrz, plan.start_time);
+    part_end         = plan.start_time + (plan.writer.nrz.size() + 2) * spb;
+    plan.servo_rise  = longint'($ceil(part_end / 8.0)) + 1;
+    plan.servo_fall  = plan.servo_rise + wedge_words;
+    plan.resync_time = 8.0 * plan.servo_fall - plan.resync_offset * spb;
+    wedge_start      = 8.0 * plan.servo_rise;
+    wedge_bits       = int'($floor((plan.resync_time - wedge_start) / spb)) - 24;
+    repeat (wedge_bits) wedge_nrz.push_back(1'($urandom));
+    if (wedge_nrz.size() > 0) env.source.channel.place(wedge_nrz, wedge_start);
+    env.source.channel.place(plan.resync.nrz, plan.resync_time);
+    finish        = plan.resync_time + (plan.resync.nrz.size() + 2) * spb;
+    plan.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free   = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(plan.servo_rise - plan.gate_rise, 1'b1, 1'b1);
+    env.source.add(wedge_words, 1'b1, 1'b1, 1'b1);
+    env.source.add(plan.gate_end - plan.servo_fall, 1'b1, 1'b1);
     env.source.add(16, 1'b1);
     plans.push_back(plan);
   endfunction
@@ -290,31 +633,25 @@ class nrc_test_base;
   // once the written bits of its sector have gone past, so that the next
   // preamble starts on fresh medium, and never before 16 pad bits are read.
   function void schedule_train(nrc_sector_plan train[$]);
-    longint first = env.source.tail_word();
-    longint rise;
+    longint rise = fresh_medium() + lead_words;
     real    written_end;
 
-    if (first < medium_free) begin
-      env.source.add(medium_free - first, 1'b0);
-      first = medium_free;
-    end
-    rise = first + lead_words;
     env.source.add(lead_words, 1'b1);
-
     foreach (train[i]) begin
       nrc_sector_plan plan = train[i];
       real            spb = plan.samples_per_bit;
       real            pad_read;
       longint         pad_end;
 
+      if (plan.data.size() == 0) plan.data = plan.writer.data;
       plan.gate_rise                     = rise;
-      plan.start_time                    = 8.0 * rise - gate_offset * spb;
+      plan.start_time                    = 8.0 * rise - plan.gate_offset * spb;
       env.source.channel.samples_per_bit = spb;
       env.source.channel.amplitude       = eq_case.amplitude;
-      env.source.channel.place(plan.writer.nrz, plan.start_time);
+      place_bits(plan, plan.writer.nrz, plan.start_time);
       written_end = plan.start_time + plan.writer.nrz.size() * spb;
 
-      plan.gate_end = longint'($ceil((written_end + gate_offset * spb) / 8.0)) - 1;
+      plan.gate_end = longint'($ceil((written_end + plan.gate_offset * spb) / 8.0)) - 1;
       pad_read = bit_instant(plan, plan.data_offset + plan.writer.data.size() + 15);
       pad_end = longint'($floor(pad_read / 8.0)) + 1;
       if (plan.gate_end < pad_end) plan.gate_end = pad_end;
@@ -346,23 +683,31 @@ class nrc_test_base;
   endfunction
 
   function void check_prefix(int index, nrc_packet packet, nrc_sector_plan plan);
-    if (plan.writer == null) begin
+    int compared = packet.data.size();
+    if (plan.data.size() == 0) begin
       if (packet.data.size() != 0) fail_test($sformatf("packet %0d: data from no sector", index));
       return;
     end
-    if (packet.data.size() > plan.writer.data.size())
+    if (packet.data.size() > plan.data.size())
       fail_test($sformatf("packet %0d: more bits than written", index));
-    foreach (packet.data[k]) begin
-      if (packet.data[k] != plan.writer.data[k])
-        fail_test($sformatf("packet %0d: data bit %0d differs from the written one", index, k));
+    if (plan.checked_bits >= 0 && plan.checked_bits < compared) compared = plan.checked_bits;
+    for (int k = 0; k < compared; k++) begin
+      if (packet.data[k] != plan.data[k])
+        fail_test($sformatf("packet %0d (zone %0d): data bit %0d is wrong", index, plan.zone, k));
     end
-    bits_checked += packet.data.size();
+    bits_checked += compared;
   endfunction
 
   function void expect_cause(int index, nrc_packet packet, int cause);
     string got = packet.bad ? cause_name(packet.cause) : "good";
     if (!packet.bad || packet.cause != cause)
       fail_test($sformatf("packet %0d ended %s, expected %s", index, got, cause_name(cause)));
+  endfunction
+
+  function void expect_empty(int index, nrc_packet packet, int cause);
+    expect_cause(index, packet, cause);
+    if (packet.beats != 1 || packet.last_keep != 8'h00)
+      fail_test($sformatf("packet %0d: %s in %0d beats", index, cause_name(cause), packet.beats));
   endfunction
 
   // Delivered packets against the written data, from the first unchecked one
@@ -378,21 +723,24 @@ class nrc_test_base;
         ExpectGood: begin
           if (packet.bad)
             fail_test($sformatf("packet %0d is bad with cause %s", i, cause_name(packet.cause)));
-          if (packet.data.size() != plan.writer.data.size())
+          if (packet.data.size() != plan.data.size())
             fail_test($sformatf("packet %0d: %0d data bits", i, packet.data.size()));
         end
         ExpectReadEarly: expect_cause(i, packet, 3);
         ExpectServoEarly: expect_cause(i, packet, 4);
-        ExpectSyncMiss: begin
-          expect_cause(i, packet, 2);
-          if (packet.beats != 1) fail_test($sformatf("packet %0d: SYNC_MISS in several beats", i));
+        ExpectSyncMiss: expect_empty(i, packet, 2);
+        ExpectNoPreamble: expect_empty(i, packet, 1);
+        ExpectLossOfLock: begin
+          expect_cause(i, packet, 5);
+          if (packet.data.size() != plan.data.size())
+            fail_test($sformatf("packet %0d: %0d bits before LOSS_OF_LOCK", i, packet.data.size()));
         end
         ExpectOverflow: begin
           if (!packet.overflow) fail_test($sformatf("packet %0d was not ended by an overflow", i));
         end
         default: ;
       endcase
-      check_prefix(i, packet, plan);
+      if (plan.expect_kind != ExpectAny) check_prefix(i, packet, plan);
     end
     packets_checked = plans.size();
   endfunction
@@ -413,6 +761,13 @@ class nrc_test_base;
     end
     env.reg_check(nrc_off_packets(), total, "PACKETS");
     env.reg_check(nrc_off_bad_packets(), bad, "BAD_PACKETS");
+  endtask
+
+  // STATUS once the input is quiet and the pipeline has drained: no attempt,
+  // no packet, no held beat, state Idle, and the frequency flag
+  task check_idle_status(string what);
+    logic [31:0] expected = 32'(env.expected_freq_valid()) << nrc_status_freq_valid_shift();
+    env.reg_check(nrc_off_status(), expected, {"STATUS ", what});
   endtask
 
   function void report_latency();
@@ -438,17 +793,31 @@ class nrc_test_base;
     add_register(addrs, masks, writable, nrc_off_sync_win(), 32'hFFFF_FFFF, 1'b1);
     add_register(addrs, masks, writable, nrc_off_sector_bits(), 32'h000F_FFFF, 1'b1);
     add_register(addrs, masks, writable, nrc_off_split_bits(), 32'h000F_FFFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_acq_bits(), 32'h0000_FFFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_pre_timeout(), 32'h0000_00FF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_agc_gain(), 32'h1FFF_1FFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_lock_words(), 32'h0000_00FF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_lock_thresh(), 32'h00FF_FFFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_phase_adj(), 32'h0000_FFFF, 1'b1);
     for (int i = 0; i < Taps; i++) begin
       add_register(addrs, masks, writable, nrc_off_eq_tap(i), 32'h0000_03FF, 1'b1);
     end
-    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_0007, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_00F7, 1'b0);
     add_register(addrs, masks, writable, nrc_off_nco_step(), 32'h00FF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_vga_dc(), 32'hFFFF_00FF, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_freq_int(), 32'hFFFF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_packets(), 32'hFFFF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_bad_packets(), 32'hFFFF_FFFF, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_load_phase(), 32'h00FF_FFFF, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_load_mag(), 32'h00FF_FFFF, 1'b0);
     for (int z = 0; z < Zones; z++) begin
       add_register(addrs, masks, writable, nrc_off_zone_step(z), 32'h00FF_FFFF, 1'b1);
-      add_register(addrs, masks, writable, nrc_off_zone_vga(z), 32'h0000_00FF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h0000_71FF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_tone(z), 32'h00FF_FFFF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_acq(z), 32'h1FFF_1FFF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_trk(z), 32'h1FFF_1FFF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_thresh(z), 32'h00FF_FFFF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_target(z), 32'h00FF_FFFF, 1'b1);
     end
   endfunction
 

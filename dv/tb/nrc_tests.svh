@@ -8,14 +8,41 @@
 class nrc_test_regs_basic extends nrc_test_base;
 
   // Random value inside the specified range of every field. AGC_EN and
-  // ADAPT_EN stay clear because their units are not built.
+  // ADAPT_EN stay clear so that vga_code_o keeps following the zone.
   function logic [31:0] legal_value(int unsigned addr);
     logic [31:0] value = $urandom;
     if (addr == nrc_off_ctrl()) value &= ~((32'd1 << 7) | (32'd1 << 8));
     if (addr == nrc_off_target()) value[20:16] = 5'(nrc_random::range(1, 31));
     if (addr == nrc_off_sync_ctrl()) value[5:0] = 6'(nrc_random::range(8, 32));
     if (addr == nrc_off_sector_bits()) value[19:0] = 20'(nrc_random::range(8, 20'hF_FFFF));
+    for (int z = 0; z < Zones; z++) begin
+      if (addr == nrc_off_zone_cfg(z)) value[14:12] = 3'(nrc_random::range(2, 6));
+    end
     return value;
+  endfunction
+
+  // Reset values as listed in the specification
+  function logic [31:0] reset_value(int unsigned addr);
+    if (addr == nrc_off_id()) return 32'h4E52_4443;
+    if (addr == nrc_off_ctrl()) return 32'h0000_0400;
+    if (addr == nrc_off_dc_ctrl()) return 32'h0000_0008;
+    if (addr == nrc_off_target()) return 32'h0010_0701;
+    if (addr == nrc_off_sync_ctrl()) return 32'h0000_0010;
+    if (addr == nrc_off_sync_win()) return 32'h0100_0060;
+    if (addr == nrc_off_sector_bits()) return 32'h0000_8000;
+    if (addr == nrc_off_acq_bits()) return 32'h0000_0100;
+    if (addr == nrc_off_pre_timeout()) return 32'h0000_0020;
+    if (addr == nrc_off_lock_words()) return 32'h0000_0020;
+    if (addr == nrc_off_lock_thresh()) return 32'h00FF_FFFF;
+    if (addr == nrc_off_eq_tap(3)) return 32'h0000_0020;
+    if (addr == nrc_off_nco_step()) return reset_step(0);
+    if (addr == nrc_off_vga_dc()) return 32'h0000_0080;
+    for (int z = 0; z < Zones; z++) begin
+      if (addr == nrc_off_zone_step(z)) return reset_step(z);
+      if (addr == nrc_off_zone_cfg(z)) return 32'h0000_3080;
+      if (addr == nrc_off_zone_tone(z)) return reset_tone(z);
+    end
+    return 32'h0;
   endfunction
 
   function bit is_mapped(int unsigned addr);
@@ -40,6 +67,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     int unsigned        addrs   [$];
     logic        [31:0] masks   [$];
     bit                 writable[$];
+    logic        [31:0] written [$];
     int unsigned        unmapped[$];
 
     int unsigned        ctrl;
@@ -52,12 +80,18 @@ class nrc_test_regs_basic extends nrc_test_base;
     mapped_registers(addrs, masks, writable);
 
     // reset values
-    check_all_registers("reset value");
+    foreach (addrs[i]) env.reg_check(addrs[i], reset_value(addrs[i]), "reset value");
+    check_all_registers("model reset value");
     env.reg_check(nrc_off_id(), 32'(nrc_id_value()), "ID against NRC_ID_VALUE");
 
     // read back, with every reserved bit written as one
-    foreach (addrs[i]) if (writable[i]) env.reg_write(addrs[i], legal_value(addrs[i]) | ~masks[i]);
-    check_all_registers("read back");
+    foreach (addrs[i]) begin
+      logic [31:0] value = legal_value(addrs[i]);
+      written.push_back(value & masks[i]);
+      if (writable[i]) env.reg_write(addrs[i], value | ~masks[i]);
+    end
+    foreach (addrs[i]) if (writable[i]) env.reg_check(addrs[i], written[i], "read back");
+    check_all_registers("model read back");
 
     // paddr[1:0] is ignored
     for (int offset = 1; offset < 4; offset++) begin
@@ -68,25 +102,27 @@ class nrc_test_regs_basic extends nrc_test_base;
 
     // refused accesses
     foreach (addrs[i]) if (!writable[i]) expect_error(1'b1, addrs[i], 4'hF, "RO");
-    unmapped = '{'h028, 'h02C, 'h030, 'h03C, 'h068, 'h07C, 'h08C, 'h098};
-    unmapped = {unmapped, 'h0FC, 'h108, 'h10C, 'h1FC, 'h200, 'h400, 'h800, 'hFFC};
+    unmapped = '{'h068, 'h07C, 'h0A0, 'h0FC, 'h11C, 'h13C, 'h2FC, 'h300};
+    unmapped = {unmapped, 'h30C, 'h400, 'h800, 'hFFC};
     repeat (24) begin
       int unsigned addr = $urandom % 4096;
       if (!is_mapped(addr)) unmapped.push_back(addr);
     end
     foreach (unmapped[i]) begin
+      if (is_mapped(unmapped[i])) fail_test($sformatf("0x%03x is in the map", unmapped[i]));
       expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
       expect_error(1'b1, unmapped[i], 4'hF, "unmapped");
     end
     for (int strb = 0; strb < 15; strb++) begin
       expect_error(1'b1, nrc_off_sync_pattern(), 4'(strb), "partial");
       expect_error(1'b1, nrc_off_eq_tap(strb % Taps), 4'(strb), "partial");
+      expect_error(1'b1, nrc_off_zone_target(strb), 4'(strb), "partial");
     end
     check_all_registers("after refused accesses");
 
     // VGA code follows the selected zone
     zone = 9;
-    env.reg_write(nrc_off_zone_vga(zone), 8'd151);
+    write_zone_vga(zone, 151);
     env.reg_write(nrc_off_ctrl(), ctrl_word());
     env.wait_words(16);
     if (env.vif.vga_code != 8'd151) fail_test($sformatf("vga_code_o is %0d", env.vif.vga_code));
@@ -127,7 +163,7 @@ class nrc_test_preset_zones extends nrc_test_base;
       env.wait_quiet();
       if (z == 0) program_datapath();
       else program_sync();
-      env.reg_write(nrc_off_zone_vga(z), vga);
+      write_zone_vga(z, vga);
       program_zone(z);
       env.wait_words(16);
       if (env.vif.vga_code != 8'(vga))
@@ -136,7 +172,7 @@ class nrc_test_preset_zones extends nrc_test_base;
       void'(good_sector(0, scale));
       finish_plans();
       env.reg_check(nrc_off_nco_step(), env.model.reg_read(nrc_off_nco_step()), "NCO_STEP");
-      env.reg_check(nrc_off_status(), 32'd0, "STATUS when idle");
+      check_idle_status("after a good sector");
     end
     report_latency();
   endtask
@@ -167,7 +203,7 @@ class nrc_test_preset_top_rate_8_7 extends nrc_test_base;
     program_datapath();
 
     // 16/15 samples per bit, rounded down to 0x444444
-    env.reg_write(nrc_off_zone_step(15), 32'h0044_4444);
+    write_zone_step(15, 32'h0044_4444);
     program_zone(15);
     env.bits_per_word.delete();
     void'(good_sector());
@@ -178,7 +214,7 @@ class nrc_test_preset_top_rate_8_7 extends nrc_test_base;
     env.wait_quiet();
     sector_bits = 4096;
     program_sync();
-    env.reg_write(nrc_off_zone_step(14), 32'h0040_0000);
+    write_zone_step(14, 32'h0040_0000);
     program_zone(14);
     env.bits_per_word.delete();
     void'(good_sector());
@@ -588,6 +624,16 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_back_to_back           back_to_back;
   nrc_test_short_sectors          short_sectors;
   nrc_test_postcoder_modes        postcoder_modes;
+  nrc_test_uc1_random             uc1_random;
+  nrc_test_half_bit_phase         half_bit_phase;
+  nrc_test_gate_drop_acquire      gate_drop_acquire;
+  nrc_test_two_sectors_offset     two_sectors_offset;
+  nrc_test_split_sector           split_sector;
+  nrc_test_no_preamble            no_preamble;
+  nrc_test_loss_of_lock           loss_of_lock;
+  nrc_test_gate_sweep             gate_sweep;
+  nrc_test_loop_response          loop_response;
+  nrc_test_acq_stats              acq_stats;
   case (name)
     "regs_basic": begin
       regs_basic = new();
@@ -644,6 +690,46 @@ function automatic nrc_test_base create_test(string name);
     "postcoder_modes": begin
       postcoder_modes = new();
       return postcoder_modes;
+    end
+    "uc1_random": begin
+      uc1_random = new();
+      return uc1_random;
+    end
+    "half_bit_phase": begin
+      half_bit_phase = new();
+      return half_bit_phase;
+    end
+    "gate_drop_acquire": begin
+      gate_drop_acquire = new();
+      return gate_drop_acquire;
+    end
+    "two_sectors_offset": begin
+      two_sectors_offset = new();
+      return two_sectors_offset;
+    end
+    "split_sector": begin
+      split_sector = new();
+      return split_sector;
+    end
+    "no_preamble": begin
+      no_preamble = new();
+      return no_preamble;
+    end
+    "loss_of_lock": begin
+      loss_of_lock = new();
+      return loss_of_lock;
+    end
+    "gate_sweep": begin
+      gate_sweep = new();
+      return gate_sweep;
+    end
+    "loop_response": begin
+      loop_response = new();
+      return loop_response;
+    end
+    "acq_stats": begin
+      acq_stats = new();
+      return acq_stats;
     end
     default: return null;
   endcase

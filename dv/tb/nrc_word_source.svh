@@ -17,6 +17,10 @@ class nrc_word_source;
 
   nrc_segment_t segments    [$];
 
+  // noise level changes, in word order
+  longint       snr_words   [$];
+  real          snr_values  [$];
+
   // word counts: the next one produced, those spent in the head segment and
   // the last one with channel output
   longint       next_word;
@@ -41,6 +45,8 @@ class nrc_word_source;
     end
     afe = new(channel);
     segments.delete();
+    snr_words.delete();
+    snr_values.delete();
     next_word   = 0;
     used        = 0;
     last_active = -1_000_000;
@@ -54,6 +60,14 @@ class nrc_word_source;
     segment.read_gate  = read_gate;
     segment.servo_gate = servo_gate;
     segments.push_back(segment);
+  endfunction
+
+  // Noise of the channel from the given word on
+  function void change_snr(longint word, real snr_db);
+    int at = snr_words.size();
+    while (at > 0 && snr_words[at-1] > word) at--;
+    snr_words.insert(at, word);
+    snr_values.insert(at, snr_db);
   endfunction
 
   // First word of a segment added now
@@ -71,6 +85,10 @@ class nrc_word_source;
                      output bit servo_gate);
     if (word != next_word) fail_test($sformatf("word %0d asked, %0d due", word, next_word));
     next_word++;
+    while (snr_words.size() > 0 && snr_words[0] <= word) begin
+      channel.snr_db = snr_values.pop_front();
+      void'(snr_words.pop_front());
+    end
     adc        = '0;
     read_gate  = 1'b0;
     servo_gate = 1'b0;

@@ -1,0 +1,934 @@
+// =============================================================================
+// nrc_tests_loop.svh : closed timing loop, acquisition, splits, loss of lock
+// =============================================================================
+
+// =============================================================================
+// Closed-loop helpers
+// =============================================================================
+// Tests of one function (splits, loss of lock, timeouts, gate drops) run in
+// zones up to 10, where acquisition with the zone table is dependable at
+// 30 dB. The top zones are left to uc1_random, gate_sweep, loop_response and
+// acq_stats, which measure how well the loops perform there.
+class nrc_loop_test extends nrc_test_base;
+
+  real snr_db       = 30.0;
+  int  settle_words = 16;
+
+  // PR4 taps, closed loops and every zone entry, at the SNR of +snr (the
+  // design SNR of the taps unless a test sets another). The mark may carry
+  // two errors because the first bits after the load still see the phase
+  // error that the load left.
+  task setup_loops(string case_name = "eq_pr4_d20.txt");
+    void'($value$plusargs("snr=%f", snr_db));
+    env.log_words       = 1'b1;
+    env.model.log_words = 1'b1;
+    load_case(case_name);
+    env.source.channel.snr_db = snr_db;
+    tolerance = 2;
+    program_datapath();
+    program_loops();
+  endtask
+
+  function real random_offset(real limit);
+    return limit * (2.0 * nrc_random::uniform() - 1.0);
+  endfunction
+
+  // ===========================================================================
+  // Model observables against the written truth
+  // ===========================================================================
+  function void loads_of(nrc_sector_plan plan, output nrc_load_t found[$]);
+    found = {};
+    foreach (env.model.loads[i]) begin
+      if (env.model.loads[i].word >= plan.gate_rise && env.model.loads[i].word <= plan.gate_end)
+        found.push_back(env.model.loads[i]);
+    end
+  endfunction
+
+  // Effective sampling instant of a bit at NCO position p of its word. The
+  // interpolator works at p truncated to 1/32 sample.
+  static function real instant_of(longint word, longint position);
+    return 8.0 * real'(word) + real'(position >> (StepFrac - 5)) / 32.0;
+  endfunction
+
+  // Position of an instant in written bit cells, relative to the sampling
+  // point the equalizer was designed for. After a wedge the cells count from
+  // the resync preamble, and past a phase step from the shifted part.
+  function real written_cell(nrc_sector_plan plan, real instant);
+    real origin = plan.start_time;
+    real cells;
+    if (plan.servo_rise >= 0 && instant >= 8.0 * plan.servo_rise) origin = plan.resync_time;
+    cells = (instant - origin) / plan.samples_per_bit - eq_case.phase;
+    if (plan.step_bit >= 0 && cells - plan.step_shift >= real'(plan.step_bit) - 0.5)
+      cells -= plan.step_shift;
+    return cells;
+  endfunction
+
+  static function real cell_error(real cells);
+    return cells - $floor(cells + 0.5);
+  endfunction
+
+  static function real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Sampling instants of the bits of words first to last, from the model's
+  // word log
+  function void instants_of(longint first, longint last, output longint first_bit,
+                            output real instants[$]);
+    instants  = {};
+    first_bit = -1;
+    foreach (env.model.word_log[i]) begin
+      nrc_word_obs_t entry = env.model.word_log[i];
+      if (entry.word < first || entry.word > last) continue;
+      if (first_bit < 0) first_bit = entry.first_bit;
+      if (entry.first_bit != first_bit + instants.size())
+        fail_test($sformatf("model word log skips bits at word %0d", entry.word));
+      for (int k = 0; k < entry.count; k++) begin
+        longint position = longint'(entry.phase) + k * longint'(entry.step);
+        instants.push_back(instant_of(entry.word, position));
+      end
+    end
+  endfunction
+
+  function int state_of_word(longint word);
+    foreach (env.model.word_log[i]) begin
+      if (env.model.word_log[i].word == word) return env.model.word_log[i].state;
+    end
+    fail_test($sformatf("word %0d is not in the model word log", word));
+    return -1;
+  endfunction
+
+  // Every bit from settle_words after the load to the end of the written part
+  // samples the next written bit, so the NCO produced exactly as many bits as
+  // were written over that stretch. Returns 0 with a reason when a bit
+  // slipped, and the largest phase error seen.
+  function bit follows_written(nrc_sector_plan plan, nrc_load_t load, longint last_word,
+                               int unsigned written_bits, output real worst, output string reason);
+    longint first_bit;
+    real    instants    [$];
+    int     offset;
+    int     counted = 0;
+
+    worst  = 0.0;
+    reason = "";
+    instants_of(load.word + settle_words, last_word, first_bit, instants);
+    if (instants.size() == 0) begin
+      reason = "no bits after the load";
+      return 1'b0;
+    end
+
+    // bit i counts from the first bit settle_words after the load
+    offset = int'($floor(written_cell(plan, instants[0]) + 0.5));
+    foreach (instants[i]) begin
+      real cells = written_cell(plan, instants[i]);
+      int  written = int'($floor(cells + 0.5));
+      if (written >= int'(written_bits)) break;
+      if (written != offset + i) begin
+        reason = $sformatf("bit %0d slipped to written bit %0d", i, written);
+        return 1'b0;
+      end
+      if (magnitude(cell_error(cells)) > worst) worst = magnitude(cell_error(cells));
+      counted++;
+    end
+    if (counted < 64) begin
+      reason = $sformatf("only %0d bits checked for slips", counted);
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function real check_no_slip(nrc_sector_plan plan, nrc_load_t load, longint last_word,
+                              int unsigned written_bits, string what);
+    real   worst;
+    string reason;
+    if (!follows_written(plan, load, last_word, written_bits, worst, reason))
+      fail_test($sformatf("%s: %s", what, reason));
+    return worst;
+  endfunction
+
+  // Written preamble bit sampled first by the load word, and the phase and
+  // frequency errors the load left. The load word runs at S, and dF joins
+  // the step from the next word on.
+  function void load_errors(nrc_sector_plan plan, nrc_load_t load, output real load_bit,
+                            output real phase_error, output real frequency_error);
+    real    instant = instant_of(load.word, load.phase);
+    real    cells = written_cell(plan, instant);
+    longint after = longint'(load.step) + (longint'(load.freq_add) >>> 8);
+    if (after < StepMin) after = StepMin;
+    if (after > StepMax) after = StepMax;
+    load_bit = cells + eq_case.phase;
+    phase_error = cell_error(cells);
+    frequency_error = (real'(after) / real'(1 << StepFrac) - plan.samples_per_bit) /
+        plan.samples_per_bit;
+  endfunction
+
+  // ===========================================================================
+  // Registers after a sector
+  // ===========================================================================
+  task check_with_model(int unsigned addr, string what);
+    env.reg_check(addr, env.model.reg_read(addr), what);
+  endtask
+
+  task check_loop_registers(string what);
+    check_idle_status(what);
+    check_with_model(nrc_off_freq_int(), {"FREQ_INT ", what});
+    check_with_model(nrc_off_nco_step(), {"NCO_STEP ", what});
+    check_with_model(nrc_off_load_phase(), {"LOAD_PHASE ", what});
+    check_with_model(nrc_off_load_mag(), {"LOAD_MAG ", what});
+    check_with_model(nrc_off_vga_dc(), {"VGA_DC ", what});
+  endtask
+
+  // FREQ_INT against the frequency written, in parts of the bit rate
+  task check_frequency(nrc_sector_plan plan, real tolerance, string what);
+    logic [31:0] data;
+    real         held;
+    real         error;
+    env.reg_read(nrc_off_freq_int(), data);
+    held  = real'(zone_step(zone)) / real'(1 << StepFrac) + real'($signed(data)) / real'(1 << 30);
+    error = (held - plan.samples_per_bit) / plan.samples_per_bit;
+    $display("%s: FREQ_INT 0x%08x, step error %.4f %%", what, data, 100.0 * error);
+    if (magnitude(error) > tolerance)
+      fail_test($sformatf("%s: held step is %.4f %% off the written rate", what, 100.0 * error));
+  endtask
+
+  // ===========================================================================
+  // One sector with its load checks
+  // ===========================================================================
+  // Runs a whole sector and checks that exactly one load served it, held or
+  // not as the frequency flag says, and that no bit slipped. Returns the load.
+  task run_sector(nrc_sector_plan plan, string what, output nrc_load_t load);
+    nrc_load_t found           [$];
+    bit        held;
+    real       load_bit;
+    real       phase_error;
+    real       frequency_error;
+    real       worst;
+    string     report;
+
+    held = env.expected_freq_valid() && !preset_on_read;
+    schedule(plan);
+    finish_plans();
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
+    load = found[0];
+    if (load.held != held)
+      fail_test($sformatf("%s: load held %0d, expected %0d", what, load.held, held));
+    load_errors(plan, load, load_bit, phase_error, frequency_error);
+    worst  = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
+    report = $sformatf("%s: load at preamble bit %.1f", what, load_bit);
+    report = {report, $sformatf(", phase error %.3f bit", phase_error)};
+    report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
+    report = {report, $sformatf(", worst phase %.3f bit", worst)};
+    if (held) report = {report, ", held"};
+    $display("%s", report);
+    check_loop_registers(what);
+    env.model.word_log.delete();
+  endtask
+
+endclass
+
+// =============================================================================
+// Use case: random sectors over every zone
+// =============================================================================
+class nrc_test_uc1_random extends nrc_loop_test;
+
+  virtual task body();
+    int        sectors = 32;
+    int        order        [$];
+    real       offset;
+    nrc_load_t load;
+
+    void'($value$plusargs("sectors=%d", sectors));
+    snr_db = 26.0;
+    setup_loops();
+    env.scoreboard.check_latency = 1'b1;
+    for (int z = 0; z < Zones; z++) order.push_back(z);
+    order.shuffle();
+    while (order.size() < sectors) order.push_back(nrc_random::range(0, Zones - 1));
+
+    // A zone keeps its frequency offset while it is read, as a spindle would.
+    for (int i = 0; i < sectors; i++) begin
+      nrc_sector_plan plan;
+      string          what;
+
+      env.wait_quiet();
+      sector_bits = nrc_random::range(512, 4096);
+      program_sync();
+      if (i == 0 || order[i] != zone) begin
+        select_loop_zone(order[i]);
+        offset = random_offset(0.004);
+      end
+      plan = loop_plan(ExpectGood, offset, random_offset(8.0));
+      plan.writer = new_writer(sector_bits);
+      what = $sformatf("sector %0d, zone %0d, %.3f %%", i, zone, 100.0 * offset);
+      what = {what, $sformatf(", gate %.2f bits, %0d bits", plan.gate_offset, sector_bits)};
+      run_sector(plan, what, load);
+    end
+    $display("uc1_random: %0d sectors at %.1f dB", sectors, snr_db);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Preamble phase at exactly half a bit
+// =============================================================================
+class nrc_test_half_bit_phase extends nrc_loop_test;
+
+  // First load of a copy of the model over a noiseless copy of the sector,
+  // with the gate rising at word 40
+  function bit dry_load(nrc_sector_plan plan, int unsigned adjust, output nrc_load_t load);
+    nrc_model   model = new();
+    nrc_channel channel = new();
+    nrc_afe     afe;
+    longint     rise = 40;
+
+    foreach (env.model.regs[addr]) model.reg_write(addr, env.model.regs[addr]);
+    model.reg_write(nrc_off_phase_adj(), adjust);
+    channel.samples_per_bit = plan.samples_per_bit;
+    channel.pw50_per_bit    = eq_case.density;
+    channel.amplitude       = eq_case.amplitude;
+    channel.noise_on        = 1'b0;
+    channel.level           = env.source.channel.level;
+    channel.place(plan.writer.nrz, plan.start_time - 8.0 * real'(plan.gate_rise - rise));
+    afe = new(channel);
+
+    for (longint w = 0; w < rise + 200; w++) begin
+      logic [47:0] adc;
+      afe.word_index = w;
+      adc = afe.next_word();
+      model.step(adc, w >= rise, 1'b0);
+      if (model.loads.size() > 0) begin
+        load = model.loads[0];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Gate offset, in bits after the preamble start, that puts the bit nearest
+  // lane 0 of the load word half a bit away when every window hits. The
+  // windows start at the word after the start word.
+  function real half_bit_offset(int z);
+    int  window = zone_setup[z].win32 ? 32 : 16;
+    real load_words = real'(window * zone_setup[z].win_count / 8 + 9);
+    real base = eq_case.phase - 0.5 - 8.0 * load_words / samples_per_bit;
+    return base - $floor(base) + 4.0;
+  endfunction
+
+  task run_zone(int z);
+    nrc_sector_plan        plan;
+    nrc_load_t             trial;
+    nrc_load_t             load;
+    nrc_load_t             found     [$];
+    int unsigned           adjust;
+    int                    window;
+    longint                load_word;
+    logic           [31:0] data;
+    string                 parity;
+    int unsigned           step;
+    string                 what;
+
+    what = $sformatf("zone %0d", z);
+    env.wait_quiet();
+    select_loop_zone(z);
+    window = zone_setup[z].win32 ? 32 : 16;
+
+    // The dry run finds the phase of the correlator, and PHASE_ADJ then trims
+    // rho to exactly half a bit.
+    plan = loop_plan(ExpectGood, 0.0, half_bit_offset(z));
+    plan.writer = new_writer(sector_bits);
+    plan.gate_rise = fresh_medium() + lead_words;
+    plan.start_time = 8.0 * plan.gate_rise - plan.gate_offset * samples_per_bit;
+    if (!dry_load(plan, 0, trial)) fail_test($sformatf("%s: no load in the dry run", what));
+    adjust = ((32'h8000 - trial.rho) & 32'hFFFF) >> 2;
+    if (adjust >= 'h2000) adjust = (adjust - 'h4000) & 'hFFFF;
+    if (!dry_load(plan, adjust, trial)) fail_test($sformatf("%s: no load at the trim", what));
+    if (trial.rho != 'h8000) fail_test($sformatf("%s: trim gave rho 0x%04x", what, trial.rho));
+
+    // the sector itself, with PHASE_ADJ trimmed
+    phase_adjust = adjust;
+    env.reg_write(nrc_off_phase_adj(), phase_adjust);
+    schedule(plan);
+    finish_plans();
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads", what, found.size()));
+    load = found[0];
+
+    // every window hit, so the load word follows from the gate rise alone
+    load_word = plan.gate_rise + window * zone_setup[z].win_count / 8 + 9;
+    if (load.word != load_word)
+      fail_test($sformatf("%s: load at word %0d, expected %0d", what, load.word, load_word));
+    step = load.step;
+    if (load.rho != 'h8000 || load.phase != step >> 1)
+      fail_test($sformatf("%s: rho 0x%04x, P 0x%06x, S 0x%06x", what, load.rho, load.phase, step));
+    if (load.word != trial.word - 40 + plan.gate_rise || load.phase != trial.phase)
+      fail_test($sformatf("%s: the sector loaded differently from its dry run", what));
+    env.reg_read(nrc_off_load_phase(), data);
+    if (data !== 32'(step >> 1))
+      fail_test($sformatf("%s: LOAD_PHASE 0x%06x, expected S/2 = 0x%06x", what, data, step >> 1));
+    check_loop_registers(what);
+    parity = (load.step % 2 == 1) ? "odd" : "even";
+    $display("%s: gate %.3f bits, PHASE_ADJ 0x%04x, S 0x%06x (%s), P 0x%06x", what,
+             plan.gate_offset, adjust, load.step, parity, load.phase);
+    env.model.word_log.delete();
+
+    phase_adjust = 0;
+    env.reg_write(nrc_off_phase_adj(), phase_adjust);
+  endtask
+
+  // Zone 3 has an odd step, which tells floor(S/2) from a rounded half.
+  virtual task body();
+    setup_loops();
+    env.source.channel.noise_on = 1'b0;
+    preset_on_read = 1'b1;
+    sector_bits = 1024;
+    program_sync();
+    run_zone(0);
+    run_zone(3);
+    run_zone(15);
+  endtask
+
+endclass
+
+// =============================================================================
+// Read gate dropped and raised again during acquisition
+// =============================================================================
+class nrc_test_gate_drop_acquire extends nrc_loop_test;
+
+  int drop_words = 2;
+
+  // One sector whose gate drops at word drop (relative to the rise) for
+  // drop_words and rises again on the rest of the same preamble. The first
+  // attempt is cut short, the retry has whatever outcome the model gives,
+  // and a fresh sector afterwards must lock.
+  task drop_case(int z, longint drop, int state, string what);
+    nrc_sector_plan   cut;
+    nrc_sector_plan   retry;
+    nrc_sector_plan   plan;
+    nrc_sector_writer writer = new_writer(sector_bits);
+    nrc_load_t        load;
+    longint           first;
+    real              finish;
+    int               seen;
+
+    env.wait_quiet();
+    select_loop_zone(z);
+    cut = loop_plan(ExpectReadEarly, 0.0, 4.0 * nrc_random::uniform());
+    retry = loop_plan(ExpectAny, 0.0, cut.gate_offset);
+    retry.writer = writer;
+    retry.data = writer.data;
+
+    first = fresh_medium();
+    cut.gate_rise = first + lead_words;
+    cut.gate_end = cut.gate_rise + drop;
+    cut.start_time = 8.0 * cut.gate_rise - cut.gate_offset * samples_per_bit;
+    retry.gate_rise = cut.gate_end + drop_words;
+    retry.start_time = cut.start_time;
+    env.source.channel.samples_per_bit = samples_per_bit;
+    env.source.channel.amplitude = eq_case.amplitude;
+    env.source.channel.place(writer.nrz, cut.start_time);
+    finish = cut.start_time + (writer.nrz.size() + 2) * samples_per_bit;
+    retry.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(drop, 1'b1, 1'b1);
+    env.source.add(drop_words, 1'b1);
+    env.source.add(retry.gate_end - retry.gate_rise, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(cut);
+    plans.push_back(retry);
+    finish_plans();
+
+    // the drop must have come in the intended state
+    seen = state_of_word(cut.gate_end - 1);
+    if (seen != state)
+      fail_test($sformatf("%s: gate fell in state %0d, not %0d", what, seen, state));
+    check_loop_registers(what);
+    $display("%s: gate fell at word %0d of the attempt, retry ended %s", what, drop,
+             env.scoreboard.packets[$].bad ? cause_name(env.scoreboard.packets[$].cause) : "good");
+    env.model.word_log.delete();
+
+    plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    run_sector(plan, {what, ", next sector"}, load);
+  endtask
+
+  // Every start loads the frequency, because a start two words after a
+  // gate drop comes before the framer has judged the cut attempt, and the
+  // flag it sees is not defined then.
+  virtual task body();
+    int zones[2] = '{0, 4};
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 1024;
+    program_sync();
+
+    // in Search after the first window, and in Load five words ahead of the
+    // load word, with the windows starting at the word after the rise
+    foreach (zones[i]) begin
+      int z = zones[i];
+      int window_words = zone_setup[z].win32 ? 4 : 2;
+      int found_word = window_words * zone_setup[z].win_count;
+      string what = $sformatf("zone %0d, drop in", z);
+      drop_case(z, window_words + 1, nrc_acq_state_search(), {what, " Search"});
+      drop_case(z, found_word + 5, nrc_acq_state_load(), {what, " Load"});
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Two sectors at opposite frequency offsets with a wedge between them
+// =============================================================================
+class nrc_test_two_sectors_offset extends nrc_loop_test;
+
+  real frequency_tolerance = 0.0005;
+
+  task run_pair(int z);
+    nrc_sector_plan first;
+    nrc_sector_plan second;
+    nrc_load_t      load;
+    string          what;
+
+    what = $sformatf("zone %0d", z);
+    env.wait_quiet();
+    sector_bits = 4096;
+    program_sync();
+    select_loop_zone(z);
+
+    first = loop_plan(ExpectGood, 0.004, random_offset(8.0));
+    first.writer = new_writer(sector_bits);
+    run_sector(first, {what, ", +0.4 %"}, load);
+    if (load.held) fail_test($sformatf("%s: the first sector started held", what));
+    check_frequency(first, frequency_tolerance, {what, ", after +0.4 %"});
+
+    // a wedge with the read gate low leaves the flag set
+    env.source.add(lead_words, 1'b1);
+    env.source.add(48, 1'b1, 1'b0, 1'b1);
+    env.source.add(16, 1'b1);
+    env.wait_quiet();
+    if (!env.expected_freq_valid()) fail_test($sformatf("%s: the first sector left no flag", what));
+    check_idle_status({what, " after the wedge"});
+
+    second = loop_plan(ExpectGood, -0.004, random_offset(8.0));
+    second.writer = new_writer(sector_bits);
+    run_sector(second, {what, ", -0.4 % from the held frequency"}, load);
+    if (!load.held) fail_test($sformatf("%s: the second sector did not keep the frequency", what));
+    check_frequency(second, frequency_tolerance, {what, ", after -0.4 %"});
+  endtask
+
+  virtual task body();
+    setup_loops();
+    run_pair(0);
+    run_pair(10);
+  endtask
+
+endclass
+
+// =============================================================================
+// Sector split by a servo wedge
+// =============================================================================
+class nrc_test_split_sector extends nrc_loop_test;
+
+  real offset;
+
+  task run_split(int z, string what);
+    nrc_sector_plan plan;
+    nrc_load_t      found        [$];
+    real            worst_first;
+    real            worst_second;
+    bit             held;
+
+    env.wait_quiet();
+    sector_bits = nrc_random::range(1024, 3072);
+    split_bits  = nrc_random::range(64, sector_bits - 64);
+    program_sync();
+    select_loop_zone(z);
+
+    // The beat that holds the last bit before the wedge waits until the
+    // resume shows whether it ends the packet, so that beat alone is let off
+    // the latency bound.
+    env.scoreboard.latency_exempt_beat = int'((split_bits - 1) / 8);
+    held = env.expected_freq_valid();
+    offset = random_offset(0.004);
+    plan = loop_plan(ExpectGood, offset, random_offset(8.0));
+    plan.resync_offset = random_offset(8.0);
+    plan.writer = new_writer(split_bits);
+    plan.resync = new_writer(sector_bits - split_bits);
+    schedule_split(plan, nrc_random::range(24, 64));
+    finish_plans();
+
+    // a load at the start, held as the flag says, and a phase-only load
+    // after the wedge
+    loads_of(plan, found);
+    if (found.size() != 2) fail_test($sformatf("%s: %0d loads", what, found.size()));
+    if (found[0].held != held || !found[1].held)
+      fail_test($sformatf("%s: loads held %0d and %0d", what, found[0].held, found[1].held));
+    if (found[0].word >= plan.servo_rise || found[1].word < plan.servo_fall)
+      fail_test($sformatf("%s: loads at words %0d and %0d", what, found[0].word, found[1].word));
+    worst_first  = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
+    worst_second = check_no_slip(plan, found[1], plan.gate_end, plan.resync.nrz.size(), what);
+    check_loop_registers(what);
+    $display("%s: %0d + %0d bits, wedge of %0d words, worst phase %.3f and %.3f bit", what,
+             split_bits, sector_bits - split_bits, plan.servo_fall - plan.servo_rise, worst_first,
+             worst_second);
+    env.model.word_log.delete();
+  endtask
+
+  virtual task body();
+    setup_loops();
+    env.scoreboard.check_latency = 1'b1;
+    run_split(0, "zone 0");
+    run_split(10, "zone 10");
+    for (int i = 0; i < 2; i++) begin
+      int z = nrc_random::range(1, 9);
+      run_split(z, $sformatf("zone %0d", z));
+    end
+
+    // the next sector in the same zone is whole again, and starts from the
+    // frequency the split one left
+    env.wait_quiet();
+    env.scoreboard.latency_exempt_beat = -1;
+    split_bits = 0;
+    sector_bits = 1024;
+    program_sync();
+    begin
+      nrc_sector_plan plan = loop_plan(ExpectGood, offset, random_offset(8.0));
+      nrc_load_t      load;
+      plan.writer = new_writer(sector_bits);
+      run_sector(plan, "whole sector after the splits", load);
+    end
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Read gate over a medium without a preamble
+// =============================================================================
+class nrc_test_no_preamble extends nrc_loop_test;
+
+  // Gates over a quiet medium at a timeout of the given number of windows,
+  // then a sector in the same zone
+  task run_zone(int z, int unsigned timeout);
+    int        window;
+    longint    timeout_words;
+    nrc_load_t load;
+    string     what;
+
+    what = $sformatf("zone %0d, %0d windows", z, timeout);
+    env.wait_quiet();
+    pre_timeout = timeout;
+    env.reg_write(nrc_off_pre_timeout(), pre_timeout);
+    select_loop_zone(z);
+    window = zone_setup[z].win32 ? 32 : 16;
+    timeout_words = ((timeout == 0) ? 1 : timeout) * window / 8;
+
+    // just past the timeout, then three times as long with the gate held
+    void'(empty_gate(ExpectNoPreamble, timeout_words + 40));
+    finish_plans();
+    void'(empty_gate(ExpectNoPreamble, 3 * timeout_words + 40));
+    finish_plans();
+    if (env.model.loads.size() != 0) fail_test($sformatf("%s: the model loaded from noise", what));
+    check_idle_status({what, ", after NO_PREAMBLE"});
+
+    // a real sector still locks
+    begin
+      nrc_sector_plan plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+      plan.writer = new_writer(sector_bits);
+      run_sector(plan, {what, ", sector after NO_PREAMBLE"}, load);
+    end
+    env.model.loads.delete();
+  endtask
+
+  // The reset timeout of 32 windows outlasts the sync window, and a timeout
+  // of 0 acts as 1.
+  virtual task body();
+    setup_loops();
+    sector_bits = 1024;
+    program_sync();
+    run_zone(0, 32);
+    run_zone(10, 8);
+    run_zone(nrc_random::range(1, 9), 0);
+  endtask
+
+endclass
+
+// =============================================================================
+// Signal lost after the sync mark
+// =============================================================================
+class nrc_test_loss_of_lock extends nrc_loop_test;
+
+  real lost_snr = 0.0;
+
+  task run_zone(int z);
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    int             lost_bit;
+    int             events = env.model.lock_events.size();
+    string          what;
+
+    what = $sformatf("zone %0d", z);
+    env.wait_quiet();
+    select_loop_zone(z);
+
+    // The noise rises well into Track, and the bits decided ahead of it still
+    // match the written ones.
+    lost_bit = nrc_random::range(700, 1200);
+    plan = loop_plan(ExpectLossOfLock, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    plan.noise_bit = plan.writer.data_start + lost_bit;
+    plan.noise_snr = lost_snr;
+    plan.checked_bits = lost_bit - 48;
+    plan.hold_words = 128;
+    schedule(plan);
+    finish_plans();
+    events = env.model.lock_events.size() - events;
+    if (events != 1) fail_test($sformatf("%s: %0d loss-of-lock events in the model", what, events));
+    check_loop_registers({what, " after LOSS_OF_LOCK"});
+    $display("%s: noise from data bit %0d, packet of %0d bits ended LOSS_OF_LOCK", what, lost_bit,
+             env.scoreboard.packets[$].data.size());
+    env.model.word_log.delete();
+
+    // the next sector is read whole
+    plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    run_sector(plan, {what, ", sector after the loss"}, load);
+  endtask
+
+  virtual task body();
+    setup_loops();
+    sector_bits = 2048;
+    program_sync();
+    run_zone(0);
+    run_zone(10);
+    run_zone(nrc_random::range(1, 9));
+  endtask
+
+endclass
+
+// =============================================================================
+// Read gate rise swept across the preamble start at the top rate
+// =============================================================================
+class nrc_test_gate_sweep extends nrc_loop_test;
+
+  real latest_load = 120.0;
+
+  virtual task body();
+    int  z = Zones - 1;
+    real worst = -1.0e9;
+
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 512;
+    program_sync();
+    select_loop_zone(z);
+    env.scoreboard.check_latency = 1'b1;
+
+    for (int step = -8; step <= 8; step++) begin
+      nrc_sector_plan plan;
+      nrc_load_t      load;
+      real            offset = real'(step) + ((step < 8) ? nrc_random::uniform() : 0.0);
+      real            load_bit;
+      real            phase_error;
+      real            frequency_error;
+
+      env.wait_quiet();
+      plan = loop_plan(ExpectGood, random_offset(0.004), offset);
+      plan.writer = new_writer(sector_bits);
+      run_sector(plan, $sformatf("gate %.2f bits", offset), load);
+      load_errors(plan, load, load_bit, phase_error, frequency_error);
+      $display("gate_sweep: gate %6.2f bits, load at preamble bit %6.1f", offset, load_bit);
+      if (load_bit > worst) worst = load_bit;
+      if (load_bit >= latest_load)
+        fail_test($sformatf("gate %.2f bits: load at preamble bit %.1f", offset, load_bit));
+    end
+    $display("gate_sweep: latest load at preamble bit %.1f", worst);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Phase step after lock
+// =============================================================================
+class nrc_test_loop_response extends nrc_loop_test;
+
+  real shift = 0.08;
+
+  // Mean phase error of the bits whose instants fall between two written
+  // bits
+  function real mean_error(nrc_sector_plan plan, real instants[$], int from_bit, int to_bit);
+    real sum = 0.0;
+    int  count = 0;
+    foreach (instants[i]) begin
+      real cells = written_cell(plan, instants[i]);
+      if (cells >= from_bit && cells < to_bit) begin
+        sum += cell_error(cells);
+        count++;
+      end
+    end
+    if (count == 0)
+      fail_test($sformatf("no bits between written bits %0d and %0d", from_bit, to_bit));
+    return sum / count;
+  endfunction
+
+  task run_zone(int z);
+    nrc_sector_plan plan;
+    nrc_load_t      found      [$];
+    longint         first_bit;
+    real            instants   [$];
+    int             data_start;
+    int             step_bit;
+    real            steady;
+    real            just_after;
+    real            settled;
+    real            sign;
+    string          what;
+
+    what = $sformatf("zone %0d", z);
+    sign = ($urandom % 2) ? 1.0 : -1.0;
+    env.wait_quiet();
+    select_loop_zone(z);
+    plan = loop_plan(ExpectGood, random_offset(0.002), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    data_start = plan.writer.data_start;
+    step_bit = data_start + sector_bits / 2;
+    plan.step_bit = step_bit;
+    plan.step_shift = sign * shift;
+    schedule(plan);
+    finish_plans();
+    check_loop_registers(what);
+
+    // the loop takes the step out again
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads", what, found.size()));
+    instants_of(found[0].word, plan.gate_end, first_bit, instants);
+    steady = mean_error(plan, instants, step_bit - 512, step_bit);
+    just_after = mean_error(plan, instants, step_bit, step_bit + 8);
+    settled = mean_error(plan, instants, data_start + sector_bits - 256, data_start + sector_bits);
+    $display("%s: step %.3f bit, mean phase error %.4f before, %.4f just after, %.4f settled",
+             what, plan.step_shift, steady, just_after, settled);
+    if (magnitude(just_after - steady + plan.step_shift) > 0.5 * shift)
+      fail_test($sformatf("%s: the step did not reach the sampling phase", what));
+    if (magnitude(settled - steady) > 0.3 * shift)
+      fail_test($sformatf("%s: the loop left %.4f bit of the step", what, settled - steady));
+    env.model.word_log.delete();
+  endtask
+
+  virtual task body();
+    setup_loops();
+    env.scoreboard.check_latency = 1'b1;
+    sector_bits = 4096;
+    program_sync();
+    run_zone(0);
+    run_zone(15);
+  endtask
+
+endclass
+
+// =============================================================================
+// Acquisition statistics
+// =============================================================================
+class nrc_test_acq_stats extends nrc_loop_test;
+
+  int count = 32;
+
+  // Statistics of count fresh acquisitions in zone z at an SNR. An
+  // acquisition fails when its packet is bad, it has no load or a bit
+  // slipped, and bit errors are counted apart. Every beat is still compared
+  // with the model. Returns the number of failed acquisitions.
+  task run_condition(int z, real snr, output int failures);
+    real   phase_sum = 0.0;
+    real   phase_square = 0.0;
+    real   frequency_sum = 0.0;
+    real   frequency_square = 0.0;
+    int    bit_errors = 0;
+    int    loads = 0;
+    string line;
+
+    failures = 0;
+    env.wait_quiet();
+    env.source.channel.snr_db = snr;
+    select_loop_zone(z);
+    repeat (count) begin
+      nrc_sector_plan plan;
+      nrc_packet      packet;
+      nrc_load_t      found  [$];
+      bit             failed;
+
+      plan = loop_plan(ExpectAny, random_offset(0.004), random_offset(8.0));
+      plan.writer = new_writer(sector_bits);
+      schedule(plan);
+      finish_plans();
+      packet = env.scoreboard.packets[$];
+      for (int k = 0; k < packet.data.size() && k < plan.data.size(); k++) begin
+        bit_errors += packet.data[k] != plan.data[k];
+      end
+      failed = packet.bad || packet.data.size() != plan.data.size();
+
+      loads_of(plan, found);
+      if (found.size() == 1) begin
+        real   load_bit;
+        real   phase_error;
+        real   frequency_error;
+        real   worst;
+        string reason;
+        load_errors(plan, found[0], load_bit, phase_error, frequency_error);
+        phase_sum += phase_error;
+        phase_square += phase_error * phase_error;
+        frequency_sum += frequency_error;
+        frequency_square += frequency_error * frequency_error;
+        loads++;
+        if (!follows_written(plan, found[0], plan.gate_end, plan.writer.nrz.size(), worst, reason))
+          failed = 1'b1;
+      end else begin
+        failed = 1'b1;
+      end
+      failures += failed;
+      env.model.word_log.delete();
+    end
+
+    if (loads == 0) fail_test($sformatf("zone %0d at %.1f dB: no load at all", z, snr));
+    line = $sformatf("ACQ_STATS zone %2d snr %5.1f", z, snr);
+    line = {line, $sformatf(" sectors %3d loads %3d failed %3d", count, loads, failures)};
+    line = {line, $sformatf(" bit_errors %6d", bit_errors)};
+    line = {line, $sformatf(" phase_mean %.4f", phase_sum / loads)};
+    line = {line, $sformatf(" phase_rms %.4f", $sqrt(phase_square / loads))};
+    line = {line, $sformatf(" freq_mean_pct %.5f", 100.0 * frequency_sum / loads)};
+    line = {line, $sformatf(" freq_rms_pct %.5f", 100.0 * $sqrt(frequency_square / loads))};
+    $display("%s", line);
+  endtask
+
+  // Every condition is printed before the verdict. At the use-case SNR no
+  // acquisition may fail.
+  virtual task body();
+    real low_snr = 20.0;
+    int zones[2] = '{0, Zones - 1};
+    int failed[2];
+    int ignored;
+
+    void'($value$plusargs("acq_count=%d", count));
+    void'($value$plusargs("low_snr=%f", low_snr));
+    snr_db = 26.0;
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 512;
+    program_sync();
+    foreach (zones[i]) run_condition(zones[i], snr_db, failed[i]);
+    foreach (zones[i]) run_condition(zones[i], low_snr, ignored);
+    foreach (zones[i]) begin
+      if (failed[i] > 0)
+        fail_test($sformatf(
+                  "zone %0d at %.1f dB: %0d of %0d acquisitions failed",
+                  zones[i],
+                  snr_db,
+                  failed[i],
+                  count
+                  ));
+    end
+  endtask
+
+endclass
