@@ -6,6 +6,7 @@
 
 draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
       datapath lines, each with a fault from a fixed operator list.
+apply writes a copy of the tree with one row applied, for an equivalence proof.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
       wall-clock time-out is not a kill.
@@ -170,8 +171,7 @@ def locate(path, row):
     return lines, min(hits, key=lambda i: abs(i - target))
 
 
-def run_row(row, build, makefile_jobs):
-    work = os.path.join(build, f"m{row['id']}")
+def make_copy(row, work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ("rtl", "dv", "sw", "Makefile"):
@@ -182,11 +182,18 @@ def run_row(row, build, makefile_jobs):
     path = os.path.join(work, row["file"])
     lines, index = locate(path, row)
     if index is None:
-        return row, "line gone"
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    return True
+
+
+def run_row(row, build, makefile_jobs):
+    work = os.path.join(build, f"m{row['id']}")
+    if not make_copy(row, work):
+        return row, "line gone"
     build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", row["bench"]]
     if subprocess.run(build_cmd, capture_output=True).returncode != 0:
         return row, "no build"
@@ -210,8 +217,11 @@ def run(args):
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {l.split("#")[0].strip() for l in handle if l.split("#")[0].strip()}
-    selected = [r for r in rows if r["unit"] in enabled]
-    skipped = len(rows) - len(selected)
+    selected = [r for r in rows if r["unit"] in enabled and "equivalent:" not in r["note"]]
+    proved = [r for r in rows if r["unit"] in enabled and "equivalent:" in r["note"]]
+    skipped = len(rows) - len(selected) - len(proved)
+    for row in proved:
+        print(f"EQUIV    mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['note']})")
     os.makedirs(args.build, exist_ok=True)
     killed = survived = errors = waived = 0
     workers = max(1, args.jobs // 2)
@@ -221,7 +231,7 @@ def run(args):
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED   {tag} by {row['test']}")
-            elif outcome == "survived" and row["note"].startswith("waived"):
+            elif outcome == "survived" and "waived:" in row["note"]:
                 waived += 1
                 print(f"WAIVED   {tag} ({row['note']})")
             elif outcome == "survived":
@@ -231,7 +241,8 @@ def run(args):
                 errors += 1
                 print(f"ERROR    {tag}: {outcome}")
     print(f"mutants: {killed} killed, {survived} survived, {waived} waived, "
-          f"{errors} not run, {skipped} in units not yet enabled")
+          f"{len(proved)} proved equivalent, {errors} not run, "
+          f"{skipped} in units not yet enabled")
     return 1 if (survived or errors or not selected) else 0
 
 
@@ -243,7 +254,13 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    apply_parser = sub.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("folder")
     args = parser.parse_args()
+    if args.command == "apply":
+        row = {r["id"]: r for r in read_table()}[args.id]
+        return 0 if make_copy(row, args.folder) else 1
     return draw(args) if args.command == "draw" else run(args)
 
 
