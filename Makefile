@@ -9,6 +9,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
+OPT        ?= -O1
 TOP_F      := rtl/nrc_top.f
 
 # ------------------------------------------------------------------------------
@@ -23,7 +24,7 @@ tb_channel_F  := dv/unit/channel/tb.f
 
 VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique \
                  -Wno-fatal -Wno-lint -Wno-style -Irtl/common \
-                 -j $(JOBS) -CFLAGS -O1
+                 -j $(JOBS) -CFLAGS $(OPT)
 
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt

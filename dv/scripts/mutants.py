@@ -194,7 +194,10 @@ def run_row(row, build, makefile_jobs):
     work = os.path.join(build, f"m{row['id']}")
     if not make_copy(row, work):
         return row, "line gone"
-    build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", row["bench"]]
+    # Mutant benches build without C++ optimization, which halves the build
+    # time of these short runs.
+    build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", "OPT=-O0",
+                 row["bench"]]
     if subprocess.run(build_cmd, capture_output=True).returncode != 0:
         return row, "no build"
     binary = os.path.join(work, "build", "sim", row["bench"], "V" + row["bench"])
