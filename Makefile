@@ -29,7 +29,7 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth pnr clean benches $(BENCHES)
+.PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES)
 
 all: lint elab test
 
@@ -86,6 +86,12 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/scripts/mutants.py draw
+
+# ------------------------------------------------------------------------------
+# Synthesis and static timing on ASAP7, whole design (outside CI)
+# ------------------------------------------------------------------------------
+synth:
+	bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)
