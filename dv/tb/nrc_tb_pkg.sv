@@ -114,6 +114,7 @@ package nrc_tb_pkg;
   `include "nrc_test_base.svh"
   `include "nrc_tests_reset.svh"
   `include "nrc_tests_flow.svh"
+  `include "nrc_tests_edge.svh"
   `include "nrc_tests.svh"
 
 endpackage

@@ -588,6 +588,9 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_back_to_back           back_to_back;
   nrc_test_short_sectors          short_sectors;
   nrc_test_postcoder_modes        postcoder_modes;
+  nrc_test_overflow_first_packet  overflow_first_packet;
+  nrc_test_read_gate_sweep        read_gate_sweep;
+  nrc_test_end_alignment_train    end_alignment_train;
   case (name)
     "regs_basic": begin
       regs_basic = new();
@@ -644,6 +647,18 @@ function automatic nrc_test_base create_test(string name);
     "postcoder_modes": begin
       postcoder_modes = new();
       return postcoder_modes;
+    end
+    "overflow_first_packet": begin
+      overflow_first_packet = new();
+      return overflow_first_packet;
+    end
+    "read_gate_sweep": begin
+      read_gate_sweep = new();
+      return read_gate_sweep;
+    end
+    "end_alignment_train": begin
+      end_alignment_train = new();
+      return end_alignment_train;
     end
     default: return null;
   endcase

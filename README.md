@@ -56,13 +56,28 @@ Python 3.11 with NumPy and GNU make.
 
 Measured results are listed with the make target that produced them.
 
-| Figure | Target | Measured | Target of make |
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
+| ADC-to-bit latency, worst bit, preset phase | 64 words | 57 words (zone 0) to 50 words (zone 15) | `make test` (`tb_top preset_zones`) |
+| Detector throughput | 8 bits a word, sustained | 8 bits a word over 23,996 words | `make test` (`tb_det full_rate`) |
+| Compactor bit conservation at two lanes | proved | proved, unbounded (abc pdr) | `make formal` |
+| Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +438 ps (NCO), no failing endpoint | `make synth` |
+| Worst hold slack, fast corner, before placement | 0 ps or more | +31 ps | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 286,728 cells, 23,114 flops, 36,808 um2 | `make synth` |
+| Mutants killed | every row, at most two waived | see `make mutants` output; waivers in `dv/mutants/mutants.tsv` | `make mutants` |
+
+Timing after synthesis uses ideal clocks with no wire load, so placement will
+take part of the margin. Place and route has not been run.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Cell count above the plan estimate | The detector (about 170,000 cells), equalizer (75,000) and framer (39,000) are larger than planned; no area work has been done yet |
+| `make synth` runtime | About 40 minutes for the flat design, so it runs outside CI |
+| Timing loop, acquisition, split sectors, loss of lock | Not yet built; the block runs in preset mode only |
+| Equalizer adaptation, servo estimator, interrupts | Not yet built |
+| Place and route | Not run |
 
 ## Layout
 
