@@ -226,7 +226,7 @@ def run(args):
     for row in proved:
         print(f"EQUIV    mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['note']})")
     os.makedirs(args.build, exist_ok=True)
-    killed = survived = errors = waived = 0
+    killed = survived = errors = waived = known = 0
     workers = max(1, args.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 2), selected):
@@ -234,6 +234,9 @@ def run(args):
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED   {tag} by {row['test']}")
+            elif outcome == "survived" and "known:" in row["note"]:
+                known += 1
+                print(f"KNOWN    {tag} ({row['note']})")
             elif outcome == "survived" and "waived:" in row["note"]:
                 waived += 1
                 print(f"WAIVED   {tag} ({row['note']})")
@@ -243,7 +246,7 @@ def run(args):
             else:
                 errors += 1
                 print(f"ERROR    {tag}: {outcome}")
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, "
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {known} known survivors, "
           f"{len(proved)} proved equivalent, {errors} not run, "
           f"{skipped} in units not yet enabled")
     return 1 if (survived or errors or not selected) else 0

@@ -64,7 +64,7 @@ Measured results are listed with the make target that produced them.
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +438 ps (NCO), no failing endpoint | `make synth` |
 | Worst hold slack, fast corner, before placement | 0 ps or more | +31 ps | `make synth` |
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 286,728 cells, 23,114 flops, 36,808 um2 | `make synth` |
-| Mutants killed | every row, at most two waived | see `make mutants` output; waivers in `dv/mutants/mutants.tsv` | `make mutants` |
+| Mutants | every row killed, at most two waived | 25 killed, 2 waived, 1 proved equivalent (eqy), 2 survive (known issues) | `make mutants` |
 
 Timing after synthesis uses ideal clocks with no wire load, so placement will
 take part of the margin. Place and route has not been run.
@@ -78,6 +78,7 @@ take part of the margin. Place and route has not been run.
 | Timing loop, acquisition, split sectors, loss of lock | Not yet built; the block runs in preset mode only |
 | Equalizer adaptation, servo estimator, interrupts | Not yet built |
 | Place and route | Not run |
+| Mutants 7 and 22 survive | Row 7 reads an array out of range, which Verilator wraps, so no simulation can see it. Row 22 changes a reset value that the first beat after reset always overwrites. Neither has a test or an equivalence proof yet |
 
 ## Layout
 
