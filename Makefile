@@ -9,6 +9,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
+OPT        ?= -O1
 TOP_F      := rtl/nrc_top.f
 
 # ------------------------------------------------------------------------------
@@ -23,12 +24,12 @@ tb_channel_F  := dv/unit/channel/tb.f
 
 VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique \
                  -Wno-fatal -Wno-lint -Wno-style -Irtl/common \
-                 -j $(JOBS) -CFLAGS -O1
+                 -j $(JOBS) -CFLAGS $(OPT)
 
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth pnr clean benches $(BENCHES)
+.PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES)
 
 all: lint elab test
 
@@ -85,6 +86,12 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/scripts/mutants.py draw
+
+# ------------------------------------------------------------------------------
+# Synthesis and static timing on ASAP7, whole design (outside CI)
+# ------------------------------------------------------------------------------
+synth:
+	bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

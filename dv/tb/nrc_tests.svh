@@ -634,6 +634,9 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_gate_sweep             gate_sweep;
   nrc_test_loop_response          loop_response;
   nrc_test_acq_stats              acq_stats;
+  nrc_test_overflow_first_packet  overflow_first_packet;
+  nrc_test_read_gate_sweep        read_gate_sweep;
+  nrc_test_end_alignment_train    end_alignment_train;
   case (name)
     "regs_basic": begin
       regs_basic = new();
@@ -730,6 +733,18 @@ function automatic nrc_test_base create_test(string name);
     "acq_stats": begin
       acq_stats = new();
       return acq_stats;
+    end
+    "overflow_first_packet": begin
+      overflow_first_packet = new();
+      return overflow_first_packet;
+    end
+    "read_gate_sweep": begin
+      read_gate_sweep = new();
+      return read_gate_sweep;
+    end
+    "end_alignment_train": begin
+      end_alignment_train = new();
+      return end_alignment_train;
     end
     default: return null;
   endcase
