@@ -36,7 +36,8 @@ are already in the specification.
      - Acquisition machine and framer joined by an in-order event queue. The
        front returns to Idle at the gate fall and starts on a level-armed
        gate.
-     - Back-to-back sectors at the minimum gap (*not yet built*)
+     - ``back_to_back`` and ``end_alignment_train`` in preset mode;
+       the same with acquisition *not yet built*
    * - 2
      - The sync window was counted at the interpolator but judged 36 words
        later, so a good mark early in a short window was missed and a long
@@ -51,7 +52,7 @@ are already in the specification.
      - High
      - Strict packet order, later attempts counted and emitted as empty bad
        packets after the held end.
-     - ``overflow``, ``tready_low_two_packets``
+     - ``overflow``, ``tready_low_two_packets``, ``overflow_first_packet``
    * - 4
      - A servo wedge inside the data field aborted the sector, so a split
        sector gave two bad packets.
@@ -67,7 +68,7 @@ are already in the specification.
      - The word-clock side ignores a request until it has seen it low after
        reset. The APB side keeps a core-in-reset flag and raises a request
        only with the acknowledge low.
-     - ``rst_mid_traffic``
+     - ``rst_mid_traffic``, ``rst_apb_race``
    * - 6
      - The load wrote the measured frequency residual over the integrator, so
        the held 0.4 % offset was lost on the next sector and the loop slipped.
@@ -169,4 +170,5 @@ are already in the specification.
      - Medium
      - The flag is synchronized into ``pclk_i`` before it drives any output
        or bridge state.
-     - ``rst_mid_traffic`` with the APB output change check
+     - ``rst_apb_race`` and the testbench check that PREADY and PSLVERR
+       change only at rising edges of ``pclk_i``

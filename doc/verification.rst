@@ -91,10 +91,21 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        ``tb_top tready_low_two_packets``
    * - Sync mark at the window edges and one error past tolerance
      - ``tb_top sync_window``
-   * - Read gate dropped early
-     - ``tb_top read_gate_early``
-   * - Reset in mid-traffic, access in the first cycle after it
-     - ``tb_top rst_mid_traffic``
+   * - Read gate dropped early, at every position around the data end
+     - ``tb_top read_gate_early``, ``tb_top read_gate_sweep``
+   * - Back-to-back sectors at the minimum gap, short sectors, every end
+       alignment
+     - ``tb_top back_to_back``, ``tb_top short_sectors``,
+       ``tb_top end_alignment_train``
+   * - DC estimate loop and its freeze
+     - ``tb_top dc_loop``
+   * - Postcoder modes with PR4 and EPR4
+     - ``tb_top postcoder_modes``
+   * - Overflow of the first packet after a reset
+     - ``tb_top overflow_first_packet``
+   * - Reset in mid-traffic, access in the first cycle after it, resets
+       racing a waiting access, APB outputs changing only at clock edges
+     - ``tb_top rst_mid_traffic``, ``tb_top rst_apb_race``
    * - Register reset values, access types, errors
      - ``tb_top regs_basic``
    * - Preamble phase at exactly half a bit, read gate dropped and raised in
@@ -115,3 +126,23 @@ mutant is killed when the test fails, its assertions fire or its watchdog
 expires. A build error or a wall-clock time-out is not a kill. The units whose
 own tests pass are listed in ``dv/mutants/enabled.txt``, and only their rows
 run.
+
+The outcome of the last full run is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - Killed
+     - 25
+   * - Waived
+     - 2 (rows 2 and 17), each with its reason in the table
+   * - Proved equivalent
+     - 1 (row 16, by ``eqy`` with ``dv/mutants/m16.eqy``)
+   * - Survived, known issues
+     - 2 (rows 7 and 22): row 7 reads an array out of range, which Verilator
+       wraps, and row 22 changes a reset value that the first beat after a
+       reset always overwrites
+
