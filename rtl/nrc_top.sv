@@ -65,232 +65,232 @@ module nrc_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  cfg_t              cfg;
-  status_t           status;
-  logic              reg_req;
-  logic              reg_write;
-  logic [11:0]       reg_addr;
-  logic [31:0]       reg_wdata;
-  logic [ 3:0]       reg_strb;
-  logic [31:0]       reg_rdata;
-  logic              reg_err;
+  cfg_t           cfg;
+  status_t        status;
+  logic           reg_req;
+  logic           reg_write;
+  logic    [11:0] reg_addr;
+  logic    [31:0] reg_wdata;
+  logic    [ 3:0] reg_strb;
+  logic    [31:0] reg_rdata;
+  logic           reg_err;
 
   nrc_apb_bridge u_apb_bridge (
-      .pclk_i        (pclk_i),
-      .preset_ni     (apb_rst_n),
-      .core_rst_ni   (rst_ni),
-      .apb_psel_i    (apb_psel_i),
-      .apb_penable_i (apb_penable_i),
-      .apb_pwrite_i  (apb_pwrite_i),
-      .apb_paddr_i   (apb_paddr_i),
-      .apb_pwdata_i  (apb_pwdata_i),
-      .apb_pstrb_i   (apb_pstrb_i),
-      .apb_pprot_i   (apb_pprot_i),
-      .apb_prdata_o  (apb_prdata_o),
-      .apb_pready_o  (apb_pready_o),
-      .apb_pslverr_o (apb_pslverr_o),
-      .clk_i         (clk_i),
-      .rst_ni        (core_rst_n),
-      .reg_req_o     (reg_req),
-      .reg_write_o   (reg_write),
-      .reg_addr_o    (reg_addr),
-      .reg_wdata_o   (reg_wdata),
-      .reg_strb_o    (reg_strb),
-      .reg_rdata_i   (reg_rdata),
-      .reg_err_i     (reg_err)
+      .pclk_i       (pclk_i),
+      .preset_ni    (apb_rst_n),
+      .core_rst_ni  (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pprot_i  (apb_pprot_i),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pready_o (apb_pready_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .reg_req_o    (reg_req),
+      .reg_write_o  (reg_write),
+      .reg_addr_o   (reg_addr),
+      .reg_wdata_o  (reg_wdata),
+      .reg_strb_o   (reg_strb),
+      .reg_rdata_i  (reg_rdata),
+      .reg_err_i    (reg_err)
   );
 
   nrc_regfile u_regfile (
-      .clk_i       (clk_i),
-      .rst_ni      (core_rst_n),
-      .reg_req_i   (reg_req),
-      .reg_write_i (reg_write),
-      .reg_addr_i  (reg_addr),
-      .reg_wdata_i (reg_wdata),
-      .reg_strb_i  (reg_strb),
-      .reg_rdata_o (reg_rdata),
-      .reg_err_o   (reg_err),
-      .cfg_o       (cfg),
-      .status_i    (status)
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .reg_req_i  (reg_req),
+      .reg_write_i(reg_write),
+      .reg_addr_i (reg_addr),
+      .reg_wdata_i(reg_wdata),
+      .reg_strb_i (reg_strb),
+      .reg_rdata_o(reg_rdata),
+      .reg_err_o  (reg_err),
+      .cfg_o      (cfg),
+      .status_i   (status)
   );
 
   // ===========================================================================
   // Front end
   // ===========================================================================
-  adc_word_t                    adc_word;
-  xd_word_t                     xd_word;
-  logic signed [DcWidth-1:0]    dc;
+  adc_word_t                 adc_word;
+  xd_word_t                  xd_word;
+  logic signed [DcWidth-1:0] dc;
 
   nrc_frontend u_frontend (
-      .clk_i            (clk_i),
-      .rst_ni           (core_rst_n),
-      .adc_data_i       (adc_data_i),
-      .read_gate_i      (read_gate_i),
-      .servo_gate_i     (servo_gate_i),
-      .dc_en_i          (cfg.dc_en),
-      .dc_shift_i       (cfg.dc_shift),
-      .agc_en_i         (cfg.agc_en),
-      .vga_preset_i     (cfg.zone_vga),
-      .gain_err_valid_i (1'b0),
-      .gain_err_i       ('0),
-      .word_o           (adc_word),
-      .xd_word_o        (xd_word),
-      .dc_o             (dc),
-      .vga_code_o       (vga_code_o)
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .adc_data_i      (adc_data_i),
+      .read_gate_i     (read_gate_i),
+      .servo_gate_i    (servo_gate_i),
+      .dc_en_i         (cfg.dc_en),
+      .dc_shift_i      (cfg.dc_shift),
+      .agc_en_i        (cfg.agc_en),
+      .vga_preset_i    (cfg.zone_vga),
+      .gain_err_valid_i(1'b0),
+      .gain_err_i      ('0),
+      .word_o          (adc_word),
+      .xd_word_o       (xd_word),
+      .dc_o            (dc),
+      .vga_code_o      (vga_code_o)
   );
 
   // ===========================================================================
   // Acquisition and NCO
   // ===========================================================================
-  logic                  nco_load;
-  logic [StepWidth-1:0]  nco_load_phase;
-  logic [StepWidth-1:0]  nco_load_step;
-  nco_word_t             nco_word;
-  bit_index_t            nco_bit_count;
-  logic [StepWidth-1:0]  nco_step;
-  logic                  event_push;
-  seq_event_t            event_in;
-  logic                  event_pop;
-  seq_event_t            event_out;
-  logic                  event_empty;
-  logic                  event_full;
-  logic [3:0]            event_count;
-  logic                  attempt;
+  logic                       nco_load;
+  logic       [StepWidth-1:0] nco_load_phase;
+  logic       [StepWidth-1:0] nco_load_step;
+  nco_word_t                  nco_word;
+  bit_index_t                 nco_bit_count;
+  logic       [StepWidth-1:0] nco_step;
+  logic                       event_push;
+  seq_event_t                 event_in;
+  logic                       event_pop;
+  seq_event_t                 event_out;
+  logic                       event_empty;
+  logic                       event_full;
+  logic       [          3:0] event_count;
+  logic                       attempt;
 
   nrc_acq u_acq (
-      .clk_i          (clk_i),
-      .rst_ni         (core_rst_n),
-      .sb_i           (adc_word.sb),
-      .bit_count_i    (nco_bit_count),
-      .cfg_i          (cfg),
-      .event_count_i  (event_count),
-      .event_push_o   (event_push),
-      .event_o        (event_in),
-      .nco_load_o     (nco_load),
-      .nco_phase_o    (nco_load_phase),
-      .nco_step_o     (nco_load_step),
-      .attempt_o      (attempt)
-  );
-
-  nrc_nco u_nco (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
       .sb_i         (adc_word.sb),
-      .load_i       (nco_load),
-      .load_phase_i (nco_load_phase),
-      .load_step_i  (nco_load_step),
-      .nco_o        (nco_word),
-      .bit_count_o  (nco_bit_count),
-      .step_o       (nco_step)
+      .bit_count_i  (nco_bit_count),
+      .cfg_i        (cfg),
+      .event_count_i(event_count),
+      .event_push_o (event_push),
+      .event_o      (event_in),
+      .nco_load_o   (nco_load),
+      .nco_phase_o  (nco_load_phase),
+      .nco_step_o   (nco_load_step),
+      .attempt_o    (attempt)
+  );
+
+  nrc_nco u_nco (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .sb_i        (adc_word.sb),
+      .load_i      (nco_load),
+      .load_phase_i(nco_load_phase),
+      .load_step_i (nco_load_step),
+      .nco_o       (nco_word),
+      .bit_count_o (nco_bit_count),
+      .step_o      (nco_step)
   );
 
   nrc_fifo #(
       .Width($bits(seq_event_t)),
       .Depth(8)
   ) u_event_queue (
-      .clk_i   (clk_i),
-      .rst_ni  (core_rst_n),
-      .push_i  (event_push),
-      .data_i  (event_in),
-      .pop_i   (event_pop),
-      .data_o  (event_out),
-      .empty_o (event_empty),
-      .full_o  (event_full),
-      .count_o (event_count)
+      .clk_i  (clk_i),
+      .rst_ni (core_rst_n),
+      .push_i (event_push),
+      .data_i (event_in),
+      .pop_i  (event_pop),
+      .data_o (event_out),
+      .empty_o(event_empty),
+      .full_o (event_full),
+      .count_o(event_count)
   );
 
   // ===========================================================================
   // Interpolator, equalizer, compactor
   // ===========================================================================
-  ip_word_t     ip_word;
-  eq_word_t     eq_word;
-  logic         dense_valid;
-  dense_word_t  dense_word;
+  ip_word_t    ip_word;
+  eq_word_t    eq_word;
+  logic        dense_valid;
+  dense_word_t dense_word;
 
   nrc_interp u_interp (
-      .clk_i  (clk_i),
-      .rst_ni (core_rst_n),
-      .word_i (adc_word),
-      .nco_i  (nco_word),
-      .dc_i   (dc),
-      .ip_o   (ip_word)
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .word_i(adc_word),
+      .nco_i (nco_word),
+      .dc_i  (dc),
+      .ip_o  (ip_word)
   );
 
   nrc_equalizer u_equalizer (
-      .clk_i  (clk_i),
-      .rst_ni (core_rst_n),
-      .ip_i   (ip_word),
-      .taps_i (cfg.eq_tap),
-      .eq_o   (eq_word)
+      .clk_i (clk_i),
+      .rst_ni(core_rst_n),
+      .ip_i  (ip_word),
+      .taps_i(cfg.eq_tap),
+      .eq_o  (eq_word)
   );
 
   nrc_compactor #(
       .Lanes(Lanes),
       .Width(EqWidth)
   ) u_compactor (
-      .clk_i       (clk_i),
-      .rst_ni      (core_rst_n),
-      .in_count_i  (eq_word.count),
-      .in_data_i   (eq_word.sample),
-      .out_valid_o (dense_valid),
-      .out_data_o  (dense_word.sample)
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .in_count_i (eq_word.count),
+      .in_data_i  (eq_word.sample),
+      .out_valid_o(dense_valid),
+      .out_data_o (dense_word.sample)
   );
 
   // ===========================================================================
   // Detector
   // ===========================================================================
-  logic       det_valid;
-  det_word_t  det_word;
+  logic      det_valid;
+  det_word_t det_word;
 
   nrc_det u_det (
-      .clk_i       (clk_i),
-      .rst_ni      (core_rst_n),
-      .target_i    (cfg.target),
-      .postcoder_i (cfg.postcoder),
-      .in_valid_i  (dense_valid),
-      .in_i        (dense_word),
-      .out_valid_o (det_valid),
-      .out_o       (det_word)
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .target_i   (cfg.target),
+      .postcoder_i(cfg.postcoder),
+      .in_valid_i (dense_valid),
+      .in_i       (dense_word),
+      .out_valid_o(det_valid),
+      .out_o      (det_word)
   );
 
   // ===========================================================================
   // Framer and output buffer
   // ===========================================================================
-  logic   beat_valid;
-  beat_t  beat;
-  logic   packet;
-  logic   packet_done;
-  logic   packet_bad;
-  logic   hold;
+  logic  beat_valid;
+  beat_t beat;
+  logic  packet;
+  logic  packet_done;
+  logic  packet_bad;
+  logic  hold;
 
   nrc_framer u_framer (
-      .clk_i          (clk_i),
-      .rst_ni         (core_rst_n),
-      .in_valid_i     (det_valid),
-      .in_i           (det_word),
-      .nco_count_i    (nco_bit_count),
-      .event_empty_i  (event_empty),
-      .event_i        (event_out),
-      .event_pop_o    (event_pop),
-      .beat_valid_o   (beat_valid),
-      .beat_o         (beat),
-      .packet_o       (packet),
-      .packet_done_o  (packet_done),
-      .packet_bad_o   (packet_bad)
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .in_valid_i   (det_valid),
+      .in_i         (det_word),
+      .nco_count_i  (nco_bit_count),
+      .event_empty_i(event_empty),
+      .event_i      (event_out),
+      .event_pop_o  (event_pop),
+      .beat_valid_o (beat_valid),
+      .beat_o       (beat),
+      .packet_o     (packet),
+      .packet_done_o(packet_done),
+      .packet_bad_o (packet_bad)
   );
 
   nrc_skid u_skid (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_n),
-      .beat_valid_i    (beat_valid),
-      .beat_i          (beat),
-      .m_axis_tvalid_o (m_axis_tvalid_o),
-      .m_axis_tready_i (m_axis_tready_i),
-      .m_axis_tdata_o  (m_axis_tdata_o),
-      .m_axis_tkeep_o  (m_axis_tkeep_o),
-      .m_axis_tlast_o  (m_axis_tlast_o),
-      .m_axis_tuser_o  (m_axis_tuser_o),
-      .hold_o          (hold)
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .beat_valid_i   (beat_valid),
+      .beat_i         (beat),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tkeep_o (m_axis_tkeep_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .hold_o         (hold)
   );
 
   // ===========================================================================

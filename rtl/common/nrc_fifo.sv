@@ -13,9 +13,9 @@ module nrc_fifo #(
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                push_i,
-    input  logic [Width-1:0]    data_i,
+    input  logic [   Width-1:0] data_i,
     input  logic                pop_i,
-    output logic [Width-1:0]    data_o,
+    output logic [   Width-1:0] data_o,
     output logic                empty_o,
     output logic                full_o,
     output logic [CntWidth-1:0] count_o

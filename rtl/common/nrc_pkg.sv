@@ -7,29 +7,29 @@ package nrc_pkg;
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned Lanes      = 8;
-  localparam int unsigned AdcWidth   = 6;
-  localparam int unsigned IpWidth    = 12;   // S7.4 interpolated sample
-  localparam int unsigned EqWidth    = 7;    // S6.0 equalized sample
-  localparam int unsigned XdWidth    = 9;    // S7.2 DC-free sample
-  localparam int unsigned DcWidth    = 16;   // S5.10 DC estimate
-  localparam int unsigned VgaWidth   = 8;
-  localparam int unsigned StepWidth  = 24;   // UQ2.22
-  localparam int unsigned StepFrac   = 22;
-  localparam int unsigned PhaseBits  = 5;    // interpolator phase slots
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned AdcWidth = 6;
+  localparam int unsigned IpWidth = 12;  // S7.4 interpolated sample
+  localparam int unsigned EqWidth = 7;  // S6.0 equalized sample
+  localparam int unsigned XdWidth = 9;  // S7.2 DC-free sample
+  localparam int unsigned DcWidth = 16;  // S5.10 DC estimate
+  localparam int unsigned VgaWidth = 8;
+  localparam int unsigned StepWidth = 24;  // UQ2.22
+  localparam int unsigned StepFrac = 22;
+  localparam int unsigned PhaseBits = 5;  // interpolator phase slots
   localparam int unsigned PresetWidth = 16;  // UQ0.16 of a bit
-  localparam int unsigned Taps       = 10;
-  localparam int unsigned TapWidth   = 10;   // S3.6
-  localparam int unsigned CoefWidth  = 10;   // S1.8
+  localparam int unsigned Taps = 10;
+  localparam int unsigned TapWidth = 10;  // S3.6
+  localparam int unsigned CoefWidth = 10;  // S1.8
   localparam int unsigned TargetCoefWidth = 3;
-  localparam int unsigned UnitWidth  = 5;
-  localparam int unsigned IndexWidth = 32;   // bit index, wraps
+  localparam int unsigned UnitWidth = 5;
+  localparam int unsigned IndexWidth = 32;  // bit index, wraps
   localparam int unsigned SectorWidth = 20;
-  localparam int unsigned SyncWidth  = 32;
-  localparam int unsigned WinWidth   = 16;
-  localparam int unsigned Zones      = 16;
-  localparam int unsigned ZoneWidth  = 4;
-  localparam int unsigned CountWidth = 4;    // 0..8 lanes
+  localparam int unsigned SyncWidth = 32;
+  localparam int unsigned WinWidth = 16;
+  localparam int unsigned Zones = 16;
+  localparam int unsigned ZoneWidth = 4;
+  localparam int unsigned CountWidth = 4;  // 0..8 lanes
 
   localparam logic [StepWidth-1:0] StepMin = 24'h40_0000;  // 1.0 sample per bit
   localparam logic [StepWidth-1:0] StepMax = 24'h90_0000;  // 2.25 samples per bit
@@ -64,8 +64,8 @@ package nrc_pkg;
 
   // position of one bit inside the sample window of its word
   typedef struct packed {
-    logic [2:0] index;               // sample index m, 0..7
-    logic [PhaseBits-1:0] phase;     // phase slot, 0..31
+    logic [2:0]           index;  // sample index m, 0..7
+    logic [PhaseBits-1:0] phase;  // phase slot, 0..31
   } lane_pos_t;
 
   // NCO output for one word; lanes 0..count-1 are valid
@@ -90,13 +90,11 @@ package nrc_pkg;
   } eq_word_t;
 
   // dense word of eight consecutive bits' samples
-  typedef struct packed {
-    eq_sample_t [Lanes-1:0] sample;
-  } dense_word_t;
+  typedef struct packed {eq_sample_t [Lanes-1:0] sample;} dense_word_t;
 
   // detector output, eight consecutive bits
   typedef struct packed {
-    logic [Lanes-1:0] data;          // postcoded data bits, lane 0 earliest
+    logic [Lanes-1:0]               data;  // postcoded data bits, lane 0 earliest
     eq_sample_t [Lanes-1:0] sample;
   } det_word_t;
 
@@ -106,7 +104,7 @@ package nrc_pkg;
   typedef logic signed [TargetCoefWidth-1:0] target_coef_t;
 
   typedef struct packed {
-    target_coef_t [3:0] coef;        // coef[0] = f0 multiplies the newest bit
+    target_coef_t [3:0]   coef;  // coef[0] = f0 multiplies the newest bit
     logic [UnitWidth-1:0] unit;
   } target_t;
 
@@ -149,12 +147,12 @@ package nrc_pkg;
 
   // one entry of the in-order queue between acquisition and framer
   typedef struct packed {
-    event_kind_e kind;
-    bit_index_t index;
-    cause_e cause;                   // end: READ_EARLY or SERVO_EARLY kind of end
+    event_kind_e            kind;
+    bit_index_t             index;
+    cause_e                 cause;        // end: READ_EARLY or SERVO_EARLY kind of end
     logic [SectorWidth-1:0] sector_bits;
     logic [SectorWidth-1:0] split_bits;
-    sync_cfg_t sync;
+    sync_cfg_t              sync;
   } seq_event_t;
 
   // one data-stream beat
@@ -195,14 +193,14 @@ package nrc_pkg;
 
   // status back to the register file
   typedef struct packed {
-    logic attempt;
-    logic packet;
-    logic hold;
-    logic [StepWidth-1:0] nco_step;
-    logic [VgaWidth-1:0] vga_code;
+    logic                      attempt;
+    logic                      packet;
+    logic                      hold;
+    logic [StepWidth-1:0]      nco_step;
+    logic [VgaWidth-1:0]       vga_code;
     logic signed [DcWidth-1:0] dc;
-    logic packet_done;               // pulse: one packet handed to the skid buffer
-    logic packet_bad;                // pulse with packet_done
+    logic                      packet_done;  // pulse: one packet handed to the skid buffer
+    logic                      packet_bad;   // pulse with packet_done
   } status_t;
 
 endpackage

@@ -63,19 +63,7 @@ module tb_det;
   // ===========================================================================
   // Verdict
   // ===========================================================================
-  function automatic void fail(string reason);
-    if (finished) return;
-    finished = 1'b1;
-    $display("TEST FAILED %s: %s", test_name, reason);
-    $fatal(1);
-  endfunction
-
-  function automatic void pass();
-    if (finished) return;
-    finished = 1'b1;
-    $display("TEST PASSED %s", test_name);
-    $finish;
-  endfunction
+  `include "nrc_unit_verdict.svh"
 
   // ===========================================================================
   // Stimulus helpers

@@ -1,3 +1,4 @@
++incdir+dv/unit
 -f rtl/common/common.f
 -f rtl/interp/interp.f
 -f dv/model/model.f
