@@ -59,7 +59,6 @@ class nrc_edge_plan extends nrc_sector_plan;
   longint data_index;
   longint end_index;
   int     sector_bits;
-  int     checked_bits;
 endclass
 
 // =============================================================================
@@ -128,7 +127,9 @@ class nrc_edge_test extends nrc_test_base;
                                    int unsigned pad);
     nrc_edge_plan plan = new();
     plan.expect_kind          = expect_kind;
+    plan.zone                 = zone;
     plan.samples_per_bit      = samples_per_bit;
+    plan.gate_offset          = gate_offset;
     plan.first_bit            = first_bit_for(samples_per_bit, phase_preset);
     plan.mark_offset          = longint'(preamble_bits) - plan.first_bit + eq_case.delay;
     plan.data_offset          = plan.mark_offset + sync_length;
@@ -139,11 +140,12 @@ class nrc_edge_test extends nrc_test_base;
     plan.writer.pad_bits      = pad;
     plan.writer.precoder      = postcoder;
     plan.writer.write_random(data_bits);
+    plan.data = plan.writer.data;
     return plan;
   endfunction
 
   function real written_end(nrc_edge_plan plan, longint rise);
-    return 8.0 * rise - gate_offset * plan.samples_per_bit +
+    return 8.0 * rise - plan.gate_offset * plan.samples_per_bit +
         plan.writer.nrz.size() * plan.samples_per_bit;
   endfunction
 
@@ -152,7 +154,7 @@ class nrc_edge_test extends nrc_test_base;
     real finish;
     plan.gate_rise                     = rise;
     plan.gate_end                      = end_word;
-    plan.start_time                    = 8.0 * rise - gate_offset * plan.samples_per_bit;
+    plan.start_time                    = 8.0 * rise - plan.gate_offset * plan.samples_per_bit;
     env.source.channel.samples_per_bit = plan.samples_per_bit;
     env.source.channel.amplitude       = eq_case.amplitude;
     env.source.channel.place(plan.writer.nrz, plan.start_time);
@@ -286,6 +288,20 @@ class nrc_test_overflow_first_packet extends nrc_edge_test;
     env.model.beats = kept;
   endfunction
 
+  // FREQ_VALID follows the framer's verdict on its last packet, before the
+  // buffer turns that packet into an OVERFLOW one. The model beats still hold
+  // that verdict until stall_model_beats rewrites them.
+  function bit framer_freq_valid(string what);
+    if (env.model.beats.size() == 0 || !env.model.beats[$].last)
+      fail_test($sformatf("%s: the model has not ended the last attempt", what));
+    return !env.model.beats[$].bad;
+  endfunction
+
+  function logic [31:0] status_word(bit hold, bit freq_valid);
+    return (32'(hold) << nrc_status_hold_shift()) |
+           (32'(freq_valid) << nrc_status_freq_valid_shift());
+  endfunction
+
   task configure();
     sector_bits = long_bits;
     program_datapath();
@@ -320,6 +336,8 @@ class nrc_test_overflow_first_packet extends nrc_edge_test;
     int             first = plans.size();
     int             long_index;
     int             kept_beats;
+    bit             freq_valid;
+    string          label;
     nrc_packet      packet;
     nrc_sector_plan plan;
 
@@ -355,13 +373,16 @@ class nrc_test_overflow_first_packet extends nrc_edge_test;
 
     if (env.scoreboard.packets.size() != first)
       fail_test($sformatf("%s: a packet left while TREADY was low", what));
-    env.reg_check(nrc_off_status(), 32'h4, {what, ": STATUS with the end beat waiting"});
+    freq_valid = framer_freq_valid(what);
+    label = {what, ": STATUS with the end beat waiting"};
+    env.reg_check(nrc_off_status(), status_word(1'b1, freq_valid), label);
     if (!drain) return;
 
     stall_model_beats();
     env.axis.set_mode(ReadyHigh);
     finish_plans(1'b0);
-    env.reg_check(nrc_off_status(), 32'h0, {what, ": STATUS after the buffer drained"});
+    label = {what, ": STATUS after the buffer drained"};
+    env.reg_check(nrc_off_status(), status_word(1'b0, freq_valid), label);
 
     // Shapes from the fill level alone. The scoreboard has already checked
     // that the end beat carries SOP when it opens the packet.
