@@ -9,7 +9,7 @@ module nrc_sync_search
 #(
     parameter int unsigned TagWidth      = 1,
     parameter int unsigned OffsetWidth   = WinWidth + 1,
-    parameter int unsigned DistanceWidth = 6
+    parameter int unsigned DistanceWidth = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -28,6 +28,8 @@ module nrc_sync_search
     input  logic       [  OffsetWidth-1:0] data_hi_i,
     input  logic                           end_known_i,
     input  bit_index_t                     end_i,
+    input  logic                           lock_known_i,
+    input  bit_index_t                     lock_i,
     // same word two cycles later
     output logic                           out_valid_o,
     output det_word_t                      out_o,
@@ -36,6 +38,7 @@ module nrc_sync_search
     output logic       [        Lanes-1:0] mark_end_o,
     output logic                           window_closed_o,
     output logic       [DistanceWidth-1:0] end_distance_o,
+    output logic       [DistanceWidth-1:0] lock_distance_o,
     output logic       [DistanceWidth-1:0] nco_distance_o
 );
 
@@ -127,6 +130,7 @@ module nrc_sync_search
   logic        [  OffsetWidth-1:0]                                  a_data_lo_q;
   logic        [  OffsetWidth-1:0]                                  a_data_hi_q;
   logic        [DistanceWidth-1:0]                                  a_end_q;
+  logic        [DistanceWidth-1:0]                                  a_lock_q;
   logic        [DistanceWidth-1:0]                                  a_nco_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,6 +151,7 @@ module nrc_sync_search
     a_data_lo_q   <= data_lo_i;
     a_data_hi_q   <= data_hi_i;
     a_end_q       <= end_known_i ? clamp_distance(end_i - position_i) : '1;
+    a_lock_q      <= lock_known_i ? clamp_distance(lock_i - position_i) : '1;
     a_nco_q       <= clamp_distance(nco_count_i - position_i);
   end
 
@@ -195,6 +200,7 @@ module nrc_sync_search
     mark_end_o      <= mark_end;
     window_closed_o <= window_closed;
     end_distance_o  <= a_end_q;
+    lock_distance_o <= a_lock_q;
     nco_distance_o  <= a_nco_q;
   end
 
