@@ -29,7 +29,7 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "test", "
 # unit folder -> bench and test that should catch a fault there
 UNIT_TESTS = {
     "frontend": ("tb_top", "preset_zones", "1"),
-    "timing": ("tb_top", "preset_zones", "1"),
+    "timing": ("tb_top", "loop_response", "1"),
     "interp": ("tb_interp", "random_positions", "1"),
     "eq": ("tb_top", "preset_zones", "1"),
     "det": ("tb_det", "noisy_vs_model", "1"),
