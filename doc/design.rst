@@ -44,6 +44,18 @@ named.
    * - Equalizer
      - e4, e5
      - ``eq_o`` = word *w*, products then sum, round and saturate
+   * - Slicer and lane terms (timing loop)
+     - e6
+     - decisions, phase and gain terms per lane
+   * - Word sums
+     - e7
+     - ``M_w``, ``G_w`` and the slicer error sum
+   * - Gain scaling
+     - e8
+     - products with the gain mantissas and exponent shifts
+   * - Loop filter and step
+     - e9
+     - ``F`` and the step the NCO uses from word *w* + 9
    * - Compactor
      - e6 onward
      - dense words, variable wait

@@ -59,7 +59,7 @@ are already in the specification.
      - High
      - SPLIT_BITS latched per attempt, loops frozen through the wedge, same
        packet continued after a resync field.
-     - Split sectors at random positions (*not yet built*)
+     - ``split_sector``
    * - 5
      - The APB request level outlived a short ``rst_ni`` pulse, so a write
        answered with PSLVERR still landed and a later access read a stale
@@ -75,27 +75,27 @@ are already in the specification.
      - High
      - The slope is added to the integrator. With a held frequency the load
        sets phase only.
-     - Two sectors in one zone at 0.4 % (*not yet built*)
+     - ``two_sectors_offset`` (failing, listed as a known issue)
    * - 7
      - Two short windows give 0.31 % rms frequency error and 8.5 % of loads
        off by over half a bit at 20 dB.
      - High
      - Least-squares fit over several windows, correlation on front-end
        samples, phase-only load with a held frequency.
-     - Acquisition statistics (*not yet built*)
+     - ``acq_stats`` (failure rate above target, known issue)
    * - 8
      - The load edges were undercounted, so at the top rate the load landed
        inside the sync mark.
      - High
      - Correlator on DC-free front-end samples, edges counted in the
        specification, load before preamble bit 120.
-     - Read-gate rise swept at the top rate (*not yet built*)
+     - ``gate_sweep`` (failing, known issue)
    * - 9
      - The loop gain per word changes by 7.45 across the zones, so fixed gains
        overshoot at the bottom or go unstable at the top.
      - Medium
      - Acquisition and tracking gains per zone.
-     - Loop response in the top and bottom zones (*not yet built*)
+     - ``loop_response``
    * - 10
      - The nine-edge sample-to-NCO chain did not close at 2.5 ns.
      - Medium
@@ -139,14 +139,14 @@ are already in the specification.
      - High
      - Window length and count are zone fields, and the specification sets
        the load deadline per zone.
-     - Read-gate rise swept at the top rate (*not yet built*)
+     - ``gate_sweep`` (failing, known issue)
    * - R3
      - The 64-bit resync preamble of a split sector is shorter than the phase
        load pipeline at rates above about 2 Gb/s.
      - High
      - The resync field is 128 bits by default and its load deadline is
        budgeted per zone.
-     - Split sectors in the top zone (*not yet built*)
+     - ``split_sector`` (zones up to 10 so far)
    * - R4
      - A restart after an attempt aborted in Search trusts a frequency that
        was never measured, and retries after a loss of lock start from a
@@ -154,7 +154,7 @@ are already in the specification.
      - High
      - A frequency-valid flag, set only when a sector completes in lock.
        Without it a start loads the preset and measures the slope.
-     - Aborted attempt then restart at 0.4 % (*not yet built*)
+     - ``gate_drop_acquire`` (failing, known issue)
    * - R5
      - With only the main tap fixed, the equalizer and the timing loop can
        drift together, because LMS can absorb a phase shift that the

@@ -73,8 +73,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Requirement
      - Test
    * - Sectors in every zone, bits exact, latency on every bit
-     - ``tb_top preset_zones`` (preset phase); constrained-random acquisition
-       over zones, offsets and phases *not yet built*
+     - ``tb_top preset_zones`` (preset phase), ``tb_top uc1_random``
+       (acquisition over zones, offsets and phases; failing, known issue)
    * - Eight outputs in one word and seven in the next
      - ``tb_top preset_top_rate_8_7``, ``tb_interp eight_seven``
    * - Noiseless target-shaped input detected exactly
@@ -108,9 +108,23 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top rst_mid_traffic``, ``tb_top rst_apb_race``
    * - Register reset values, access types, errors
      - ``tb_top regs_basic``
-   * - Preamble phase at exactly half a bit, read gate dropped and raised in
-       acquisition, split sectors, two sectors at 0.4 %, loss of lock
-     - *not yet built*
+   * - Preamble phase at exactly half a bit
+     - ``tb_top half_bit_phase``
+   * - Read gate dropped and raised in acquisition
+     - ``tb_top gate_drop_acquire`` (failing, known issue)
+   * - Split sectors with the wedge at random data positions
+     - ``tb_top split_sector``
+   * - Two sectors at +0.4 % and -0.4 %, a wedge between sectors
+     - ``tb_top two_sectors_offset`` (failing, known issue)
+   * - Missing preamble, loss of lock
+     - ``tb_top no_preamble`` (failing, known issue), ``tb_top loss_of_lock``
+   * - Read-gate rise swept at the top rate, load before preamble bit 120
+     - ``tb_top gate_sweep`` (failing, known issue)
+   * - Loop response in the top and bottom zones against the model
+     - ``tb_top loop_response``
+   * - Acquisition statistics at the top and bottom rates
+     - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
+       issue)
    * - BER against a floating-point reference, servo phase spread, bank swap
      - *not yet built*
 

@@ -23,8 +23,8 @@ equalized samples on AXI4-Stream. Software controls the block through APB4.
 
 | Feature | State |
 |---|---|
-| Front end: capture, DC estimate loop, VGA code | Built |
-| NCO with per-word recurrence, 0 to 8 bits a word | Built, preset step and phase |
+| Front end: capture, DC estimate loop, VGA code and gain integrator | Built |
+| NCO with per-word recurrence, 0 to 8 bits a word | Built, preset phase or closed loop |
 | 32-phase 8-tap interpolator, generated coefficient table | Built |
 | 10-tap bit-rate equalizer | Built, fixed taps |
 | Compactor | Built |
@@ -32,8 +32,9 @@ equalized samples on AXI4-Stream. Software controls the block through APB4.
 | Framer: sync search with tolerance, packets, causes | Built |
 | 8-beat skid buffer with overflow and ordering rules | Built |
 | APB4 bridge and register file | Built, partial map |
-| Timing and gain loops, acquisition from the preamble | Not yet built |
-| Split sectors, loss of lock | Not yet built |
+| Timing and gain loops: slicer, Mueller-Muller and gain detectors, nine-word loop | Built; acquisition performance below target (known issues) |
+| Acquisition: correlator with image removal, CORDIC, least-squares load | Built; acquisition performance below target (known issues) |
+| Split sectors, loss of lock, missing preamble | Built, under verification (known issues) |
 | Equalizer adaptation (sign-sign LMS) | Not yet built |
 | Servo estimator and servo stream | Not yet built, `servo_tvalid_o` held low |
 | Interrupts | Not yet built, `irq_o` held low |
@@ -59,6 +60,11 @@ Measured results are listed with the make target that produced them.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | ADC-to-bit latency, worst bit, preset phase | 64 words | 57 words (zone 0) to 50 words (zone 15) | `make test` (`tb_top preset_zones`) |
+| Sample-to-NCO delay | 10 words or fewer | 9 words, bit-exact against the model's nine-word loop | `make test` (`tb_top loop_response`) |
+| Phase error after the preamble load, rms, 26 dB | 0.1 bit | 0.044 bit (zone 0), 0.096 bit (zone 15) | `make test` (`tb_top acq_stats`) |
+| Frequency error after the load, rms, 26 dB | 0.1 % | 0.073 % (zone 0), 0.126 % (zone 15) | `make test` (`tb_top acq_stats`) |
+| Phase and frequency error after the load, rms, 20 dB | 0.1 bit, 0.1 % | 0.085 bit and 0.128 % (zone 0), 0.159 bit and 0.189 % (zone 15) | `make test` (`tb_top acq_stats`) |
+| Acquisition failures, 32 attempts per point | under 1 in 1,000 | 26 dB: 1 (zone 0), 4 (zone 15); 20 dB: 13 and 11 | `make test` (`tb_top acq_stats`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word over 23,996 words | `make test` (`tb_det full_rate`) |
 | Compactor bit conservation at two lanes | proved | proved, unbounded (abc pdr) | `make formal` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +438 ps (NCO), no failing endpoint | `make synth` |
@@ -75,7 +81,12 @@ take part of the margin. Place and route has not been run.
 |---|---|
 | Cell count above the plan estimate | The detector (about 170,000 cells), equalizer (75,000) and framer (39,000) are larger than planned; no area work has been done yet |
 | `make synth` runtime | About 40 minutes for the flat design, so it runs outside CI |
-| Timing loop, acquisition, split sectors, loss of lock | Not yet built; the block runs in preset mode only |
+| Use case one at the top rates | `uc1_random` has bit errors and sync misses at 26 dB: after the load the residual frequency error (0.07 to 0.13 % rms) moves the phase by about 0.2 bit before the nine-word loop responds |
+| Acquisition failure rate | `acq_stats`: 1 of 32 (zone 0) and 4 of 32 (zone 15) at 26 dB, 13 and 11 of 32 at 20 dB, against a target of under 1 in 1,000 |
+| Load deadline at the top rate | `gate_sweep`: with three 16-sample windows the load lands near preamble bit 116 plus the gate offset, so a gate 8 bits late misses bit 120 |
+| Held frequency across a 0.8 % step | `two_sectors_offset`: a sector at -0.4 % after one at +0.4 % misses sync, because the held frequency is loaded and the loop cannot pull 0.8 % in time |
+| Timeout outcome | `no_preamble`, `gate_drop_acquire`: a timed-out attempt gives SYNC_MISS where the specification says NO_PREAMBLE |
+| CORDIC pipeline stages | Each of the three stages holds about six dependent adders, which will not close 2.5 ns after placement; not yet synthesized |
 | Equalizer adaptation, servo estimator, interrupts | Not yet built |
 | Place and route | Not run |
 | Mutants 7 and 22 survive | Row 7 reads an array out of range, which Verilator wraps, so no simulation can see it. Row 22 changes a reset value that the first beat after reset always overwrites. Neither has a test or an equivalence proof yet |
