@@ -152,11 +152,13 @@ The outcome of the last full run is given in the following table.
    * - Killed
      - 25
    * - Waived
-     - 2 (rows 2 and 17), each with its reason in the table
-   * - Proved equivalent
-     - 1 (row 16, by ``eqy`` with ``dv/mutants/m16.eqy``)
+     - 2 (rows 2 and 35), each with its reason in the table
    * - Survived, known issues
-     - 2 (rows 7 and 22): row 7 reads an array out of range, which Verilator
-       wraps, and row 22 changes a reset value that the first beat after a
-       reset always overwrites
+     - 3 (rows 7, 22 and 32): row 7 reads an array out of range, which
+       Verilator wraps, row 22 changes a reset value that the first beat
+       after a reset always overwrites, and row 32 needs a sync miss ended by
+       a read-gate fall after the whole window, which no test makes yet
+
+Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
+rewritten, and rows 31 to 36 were drawn in their place.
 

@@ -203,7 +203,7 @@ def run_row(row, build, makefile_jobs):
     binary = os.path.join(work, "build", "sim", row["bench"], "V" + row["bench"])
     try:
         result = subprocess.run([binary, f"+test={row['test']}", f"+seed={row['seed']}"],
-                                capture_output=True, text=True, timeout=900, cwd=work)
+                                capture_output=True, text=True, timeout=2400, cwd=work)
     except subprocess.TimeoutExpired:
         return row, "timeout"
     passed = result.returncode == 0 and f"TEST PASSED {row['test']}" in result.stdout

@@ -70,7 +70,7 @@ Measured results are listed with the make target that produced them.
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +438 ps (NCO), no failing endpoint | `make synth` |
 | Worst hold slack, fast corner, before placement | 0 ps or more | +31 ps | `make synth` |
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 286,728 cells, 23,114 flops, 36,808 um2 | `make synth` |
-| Mutants | every row killed, at most two waived | 25 killed, 2 waived, 1 proved equivalent (eqy), 2 survive (known issues) | `make mutants` |
+| Mutants | every row killed, at most two waived | 25 killed, 2 waived, 3 survive (known issues) | `make mutants` |
 
 Timing after synthesis uses ideal clocks with no wire load, so placement will
 take part of the margin. Place and route has not been run.
@@ -89,7 +89,7 @@ take part of the margin. Place and route has not been run.
 | CORDIC pipeline stages | Each of the three stages holds about six dependent adders, which will not close 2.5 ns after placement; not yet synthesized |
 | Equalizer adaptation, servo estimator, interrupts | Not yet built |
 | Place and route | Not run |
-| Mutants 7 and 22 survive | Row 7 reads an array out of range, which Verilator wraps, so no simulation can see it. Row 22 changes a reset value that the first beat after reset always overwrites. Neither has a test or an equivalence proof yet |
+| Mutants 7, 22 and 32 survive | Row 7 reads an array out of range, which Verilator wraps, so no simulation can see it. Row 22 changes a reset value that the first beat after reset always overwrites. Row 32 needs a sync miss ended by a read-gate fall after the whole window, which no test makes yet |
 
 ## Layout
 
