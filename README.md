@@ -72,8 +72,10 @@ Measured results are listed with the make target that produced them.
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 286,728 cells, 23,114 flops, 36,808 um2 | `make synth` |
 | Mutants | every row killed, at most two waived | 25 killed, 2 waived, 3 survive (known issues) | `make mutants` |
 
-Timing after synthesis uses ideal clocks with no wire load, so placement will
-take part of the margin. Place and route has not been run.
+The synthesis figures were measured on the design before the timing loop and
+acquisition were added, and `make synth` has not been rerun since. Timing
+after synthesis uses ideal clocks with no wire load, so placement will take
+part of the margin. Place and route has not been run.
 
 ## Known issues
 
