@@ -696,6 +696,15 @@ data bits are not all before that index ends BAD with cause LOSS_OF_LOCK,
 after all its data bits, unless the packet is already bad for another
 cause.
 
+Operating point
+---------------
+
+Acquisition and reading in every zone (use case one) are specified at a
+signal-to-noise ratio S0-p/Nrms of 26 dB, with Nrms measured in the band up
+to half the bit rate, at PW50/T of 2.0, frequency offsets up to 0.4 % and any
+phase. Acquisition statistics are also reported at 20 dB, the working point
+of the timing-synchronization thesis, section 2.6.3.
+
 Split sectors
 -------------
 
