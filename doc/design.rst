@@ -97,8 +97,11 @@ Acquisition
 -----------
 
 ``nrc_acq`` sees the sideband and ``bit_count_i`` of word *w* in cycle
-``c_w`` and pushes start and end events at edge e1. A start is taken only
-when at least two entries of the event queue are free.
+``c_w`` and pushes its events at edge e1. A start is taken only when five
+entries of the event queue are free, room for every event an attempt can
+push (start, suspend, resume, loss of lock, end). The correlator gives each
+window's result six cycles after the cycle of the window's last word, and
+the fit drives the load three cycles later, on the ninth word.
 
 Framer
 ------

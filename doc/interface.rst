@@ -28,9 +28,7 @@ step that affects a delivered value is given with its number format and
 rounding. The internal pipeline is free except where a latency is stated.
 
 Sections marked *Planned* describe behaviour whose logic is not yet in the
-RTL. In the current build the NCO runs open loop at a programmed step and
-phase (preset mode), the servo stream and ``irq_o`` are held idle, and the
-registers of the planned units read as zero.
+RTL. In the current build the servo stream and ``irq_o`` are held idle.
 
 Conventions
 -----------
@@ -216,7 +214,8 @@ VGA code and AFE
 *t* applies to the ADC words presented from cycle *t* + 4 onward.
 
 With AGC disabled (``CTRL.AGC_EN`` = 0) the code is the VGA field of the
-selected zone, registered. The gain loop itself is *Planned*.
+selected zone, registered. With AGC enabled it follows the gain loop of
+section `Gain loop`_.
 
 Data stream
 -----------
@@ -265,7 +264,7 @@ The error causes are listed in the following table.
      - Sector complete
    * - 1
      - NO_PREAMBLE
-     - Preamble not found in time (*Planned*)
+     - Preamble not found in time
    * - 2
      - SYNC_MISS
      - No mark within tolerance inside the sync window
@@ -277,7 +276,7 @@ The error causes are listed in the following table.
      - Servo gate rose inside the sector where no split was programmed
    * - 5
      - LOSS_OF_LOCK
-     - Slicer error over threshold; the sector still completes (*Planned*)
+     - Slicer error over threshold; the sector still completes
    * - 6
      - OVERFLOW
      - A beat was dropped at the full skid buffer
@@ -336,7 +335,8 @@ The interpolator outputs of word *w* use the estimate after the update for
 word *w* (``dc_w``). The front end also provides a separately registered
 DC-free copy of each sample for the servo estimator and the preamble
 correlator, ``xd[n] = 4·x[n] - (dc_{w-2} >>> 8)`` in S7.2 (9 bits), where
-*w* is the word that holds sample *n*. Its consumers are *Planned*.
+*w* is the word that holds sample *n*. The preamble correlator uses it, and
+the servo estimator will.
 
 NCO
 ---
@@ -365,8 +365,8 @@ load. After reset ``P_0`` is zero and
 ``step`` is the STEP field of zone 0. The NCO never stops: with the read gate
 low it flywheels at its held step.
 
-*Planned.* With ``CTRL.PRESET_MODE`` = 0 the timing loop and the acquisition
-machine set the NCO.
+With ``CTRL.PRESET_MODE`` = 0 the timing loop and the acquisition machine
+set the NCO (section `Timing recovery`_).
 
 Interpolator
 ------------
@@ -495,10 +495,6 @@ per word indefinitely and never drops or repeats a bit.
 
 Timing recovery
 ===============
-
-*Planned.* This section fixes the closed timing loop, the gain loop and the
-acquisition from the preamble, which the current build does not contain. In
-the current build only preset mode exists.
 
 Slicer and detectors
 --------------------
@@ -737,11 +733,13 @@ The zone and PHASE_PRESET must be stable for two words before the read gate
 rises, because the start is held one word after a change to either.
 
 The attempt ends at its gate event, the first later word whose sideband has
-the read gate low or the servo gate high. When both happen on one word the
-end counts as a read-gate fall. Its end index ``F`` is the bit
-index of the first bit produced by that word. The start and end are passed
-to the framer through an in-order event queue that holds at least four
-events, and the framer judges both by bit index when those bits reach it.
+the read gate low or the servo gate high, except for the wedge of a split
+sector (section `Split sectors`_). When both happen on one word the end
+counts as a read-gate fall. Its end index ``F`` is the bit index of the first
+bit produced by that word. The events of an attempt are passed to the framer
+through an in-order queue of eight events, and the framer judges them by bit
+index when those bits reach it. A start waits until five entries are free,
+room for every event one attempt can push.
 
 Sync mark
 ---------
@@ -861,7 +859,7 @@ is given in the following table. Access types are RW (read and write) and RO
    * - 0x024
      - SPLIT_BITS
      - RW
-     - [19:0] data bits before a wedge, zero for none (*Planned*)
+     - [19:0] data bits before a wedge, zero for none
    * - 0x028
      - ACQ_BITS
      - RW
