@@ -89,6 +89,7 @@ part of the margin. Place and route has not been run.
 | Load deadline at the top rate | `gate_sweep`: with three 16-sample windows the load lands near preamble bit 116 plus the gate offset, so a gate 8 bits late misses bit 120 |
 | Held frequency across a 0.8 % step | `two_sectors_offset`: a sector at -0.4 % after one at +0.4 % misses sync, because the held frequency is loaded and the loop cannot pull 0.8 % in time |
 | Timeout outcome | `no_preamble`, `gate_drop_acquire`: a timed-out attempt gives SYNC_MISS where the specification says NO_PREAMBLE |
+| Framer and acquisition file size | `nrc_framer.sv` (1,229 lines) and `nrc_acq.sv` (769 lines) are past the 600-line split rule and are to be split |
 | Split sectors at the top rate | The resync load deadline in zones above 10 has no test yet |
 | CORDIC pipeline stages | Each of the three stages holds about six dependent adders, above the three-level rule, so 2.5 ns is at risk; the current design has not been synthesized |
 | Equalizer adaptation, servo estimator, interrupts | Not yet built |
