@@ -28,7 +28,7 @@ step that affects a delivered value is given with its number format and
 rounding. The internal pipeline is free except where a latency is stated.
 
 Sections marked *Planned* describe behaviour whose logic is not yet in the
-RTL. In the current build the servo stream and ``irq_o`` are held idle.
+RTL. In the current build ``irq_o`` is held low.
 
 Conventions
 -----------
@@ -38,6 +38,12 @@ The following conventions hold throughout.
 * A word is one cycle of ``clk_i``. Word index *w* counts ADC words at the
   port, and word *w* is the word presented on ``adc_data_i`` in the cycle that
   ends with edge *w* of ``clk_i``. That edge is the capture edge of word *w*.
+* The datapath behind the delay line (section `Delay line`_) works on the
+  word in *slot* *t*, the word that the delay line hands on in the cycle after
+  edge *t*. With a delay of zero, slot *t* holds word *t*. Timing statements
+  about the interpolator, equalizer and loops count edges from the slot, and
+  statements about the front end, the correlator and the servo estimator count
+  them from the capture edge.
 * The bit index counts bit-rate samples produced by the NCO since the end of
   ``rst_ni``, starting at zero. Every unit downstream of the NCO keeps the same
   count, because no bit is ever dropped or repeated inside the block.
@@ -128,7 +134,7 @@ table.
    * - ``servo_tvalid_o``
      - out
      - 1
-     - Servo result valid (*Planned*, held low)
+     - Servo result valid
    * - ``servo_tready_i``
      - in
      - 1
@@ -136,7 +142,7 @@ table.
    * - ``servo_tdata_o``
      - out
      - 32
-     - Servo result (*Planned*, held zero)
+     - Servo result (section `Servo stream`_)
    * - ``apb_psel_i`` ... ``apb_pslverr_o``
      - 
      - 
@@ -291,7 +297,43 @@ A packet of one beat carries both.
 Servo stream
 ------------
 
-*Planned.* ``servo_tvalid_o`` is held low.
+The servo stream follows AXI4-Stream without TLAST, one result a beat.
+TVALID and TDATA hold their values while TVALID is high and TREADY is low.
+The fields of ``servo_tdata_o`` are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 15:0
+     - VALUE
+     - Phase (S4.11 samples at the nominal scale) or burst amplitude
+       (unsigned), section `Servo estimator`_
+   * - 17:16
+     - WINDOW
+     - Window index, 0 to 3 (bursts A to D are 0 to 3)
+   * - 18
+     - KIND
+     - 0 clock-mark phase, 1 burst amplitude
+   * - 19
+     - DROPPED
+     - One or more results were dropped since the previous delivered result
+   * - 23:20
+     -
+     - Zero
+   * - 31:24
+     - WEDGE
+     - Wedge number, counting servo-gate rises since reset modulo 256, the
+       first wedge after reset being 0
+
+Results are delivered in the order of the last sample of their windows. A
+4-entry result FIFO sits in front of the port. A result that finds the FIFO
+full is dropped, the next delivered result carries DROPPED, and the drop is
+counted (section `Registers`_). While ``rst_ni`` is asserted the FIFO is
+empty and TVALID is low.
 
 APB
 ---
@@ -308,6 +350,7 @@ following holds:
 * the address is not mapped,
 * a write has ``pstrb`` other than 0xF,
 * a write goes to a register whose access type is RO.
+* a write goes to a servo bank register while a bank swap is pending.
 
 A read of a write-only field returns zero. Reserved bits read as zero and
 ignore writes.
@@ -337,6 +380,33 @@ DC-free copy of each sample for the servo estimator and the preamble
 correlator, ``xd[n] = 4·x[n] - (dc_{w-2} >>> 8)`` in S7.2 (9 bits), where
 *w* is the word that holds sample *n*. The preamble correlator uses it, and
 the servo estimator will.
+
+Delay line
+----------
+
+The delay line sits between the front end and the interpolator. It delays
+each captured word, with its sideband and its DC estimate ``dc_w``, by
+``D_u`` words, the delay in use (0 to 12). The preamble correlator, the
+acquisition machine and the servo estimator take the undelayed words, so the
+correlator sees the preamble ``D_u`` words before the interpolator does.
+The word in slot *t* is word ``t - D_u``.
+
+``D_u`` is zero after reset. At an attempt start on word *w*
+(section `Attempts`_), ``D_u`` takes the DELAY field of the selected zone
+(a value above 12 acts as 12) when the read gate was low in each of the 12
+words before word *w*, and keeps its value otherwise. A new delay takes
+effect from slot *w*, so the start word is in slot ``w + D_new``. When the
+delay grows, the slots in between repeat the words ``w - D_new`` to
+``w - D_old - 1``, which the datapath has already seen once. When it
+shrinks, the words ``w - D_old`` to ``w - D_new - 1`` are skipped. Both
+happen only to words with the read gate low, so no bit of a sector is
+dropped or repeated. The formatter must therefore keep the read gate low for
+at least 12 words before a sector whose zone has a different DELAY, or the
+sector is read with the old delay.
+
+Every unit behind the delay line acts on the sequence of words in slot
+order, and the bit index counts the bits of that sequence. The interpolator
+taps of a word reach into the words of the previous and the next slot.
 
 NCO
 ---
@@ -416,10 +486,27 @@ The taps ``g_i`` are 10-bit signed (S3.6 with 32 as unit gain from ADC LSB
 to output LSB). ``z_j`` is the equalized sample of bit *j* and is the value
 delivered in bits 6:0 of the bit's byte.
 
-*Planned.* Sign-sign LMS adaptation of the taps, which then read back live.
-Adaptation holds two taps fixed, the programmed main tap and the tap after
-it, so that the equalizer keeps its gain and its delay and only the timing
-loop sets the sampling phase.
+Each tap is held as a 20-bit value ``t_i`` (S3.16), and the filter uses
+``g_i = t_i >>> 10``. A write of EQ_TAPi sets ``t_i = g << 10``, and a read
+returns ``g_i``. Reset gives ``t_3 = 32 << 10`` and zero for the other taps.
+
+With ``CTRL.ADAPT_EN`` = 1 the taps adapt by sign-sign LMS toward the
+target. For every bit *j* of an active word in Track (section `Slicer and
+detectors`_) the error is ``e_j = z_j - U·c_j``, and for the word in slot
+*t*
+
+.. code-block:: text
+
+   s_i = sum over the word's bits j of  sgn(e_j)·sgn(y_{j-i})
+   t_i = sat_20(t_i - (s_i << EQ_CTRL.STEP))
+
+where ``y`` is the interpolator output in bit-index order (the same history
+as the filter) and ``sgn(0) = 0``. Taps ``EQ_CTRL.MAIN`` and ``MAIN + 1``
+are held, so that the equalizer keeps its gain and its delay and only the
+timing loop sets the sampling phase. The update of slot *t* is applied at
+edge *t* + 9 and used by the filter from the word in slot *t* + 6 onward.
+When a write of EQ_TAPi is applied at the same edge as an update, the write
+wins and the update of that tap is lost.
 
 Target
 ------
@@ -524,7 +611,7 @@ Loop filter and NCO step
 
 The selected gain set is the zone's acquisition set in Acquire and its
 tracking set in Track. Each gain is a mantissa ``k`` (8 bits) and an exponent
-``e`` (5 bits). For an active word
+``e`` (5 bits). Indices below count slots. For an active word in slot *w*
 
 .. code-block:: text
 
@@ -533,7 +620,7 @@ tracking set in Track. Each gain is a mantissa ``k`` (8 bits) and an exponent
 
 and for an inactive word ``prop_w = 0`` and ``F_{w+1} = F_w``. The integrator
 ``F`` is the frequency offset in units of 2^-30 samples per bit. The loop
-delay is nine words: the step of word *v* is
+delay is nine slots: the step of slot *v* is
 
 .. code-block:: text
 
@@ -541,21 +628,25 @@ delay is nine words: the step of word *v* is
 
 where ``B`` is the base step and ``F_{v-8}`` already includes ``M_{v-9}``.
 The NCO state therefore first reflects the phase error of a word at the ninth
-edge after that word's capture edge. While the read gate is low or the servo
-gate is high the NCO flywheels at ``clamp(B + (F >>> 8))``.
+edge after the edge of its slot, and at edge ``w + 9 + D_u`` counted from the
+capture edge of word *w*. While the read gate is low or the servo gate is
+high the NCO flywheels at ``clamp(B + (F >>> 8))``.
 
 Gain loop
 ---------
 
 With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
 ``A = sat_u16(A - sat_16((G_w · kg) >>> eg))`` for every active word, with ``kg`` and
-``eg`` from AGC_GAIN. The update for word *w* lands at edge *w* + 9 and
-``vga_code_o`` carries the upper byte of ``A`` from edge *w* + 10. In Search
-each window whose magnitude passes the threshold updates ``A = sat_u16(A +
-sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the ninth edge after the
-capture edge of the word that holds the window's last sample. A start on word *w* loads ``A`` from the
-zone's VGA field at edge *w* + 1 when the frequency is not held (below). While
-AGC is disabled ``A`` follows the zone's VGA field.
+``eg`` from AGC_GAIN. The update for the word in slot *t* lands at edge
+*t* + 9 and ``vga_code_o`` carries the upper byte of ``A`` from edge *t* +
+10. In Search each window whose magnitude passes the threshold updates ``A =
+sat_u16(A + sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the twelfth edge
+after the capture edge of the word that holds the window's last sample. A
+start on word *w* that loads the zone step (section `Starts and the held
+frequency`_) loads ``A`` from the zone's VGA field at edge *w* + 1. When two
+updates of ``A`` land on one edge, the start's load wins over both others
+and the tone update wins over the decision-directed one, and the losing
+updates are lost. While AGC is disabled ``A`` follows the zone's VGA field.
 
 Preamble correlator
 -------------------
@@ -586,11 +677,18 @@ real and imaginary parts of ``Y_m`` each taken as a 24-bit signed value
 (``sat_24``). A window hits when ``mag_m >=
 PRE_THRESH`` of the zone. The preamble is found at the end of the first
 window that completes ``W`` consecutive hits, with ``W`` the zone's
-WIN_COUNT (2 to 6). If ``PRE_TIMEOUT`` windows pass without it, the attempt
-ends at the bit index of the word after the last window, and the machine
-waits for the read gate to fall. The packet of such an attempt is always one
-beat with TKEEP 0x00, SOP, TLAST, BAD and cause NO_PREAMBLE. A PRE_TIMEOUT
-of 0 acts as 1, and a WIN_COUNT outside 2 to 6 is clamped into that range.
+WIN_COUNT at a start and its RES_COUNT at a resume (2 to 15, a value below 2
+acts as 2). Let ``w_e`` be the word that holds the last sample of that
+window. The preamble result is then applied in slot ``w_e + 12``, which
+holds word ``w_L = w_e + 12 - D_u``, the load word. The *found index* is the
+bit index of the first bit of the load word.
+
+If ``PRE_TIMEOUT`` windows pass without a find, the attempt ends at the
+first bit of the word in slot ``w_e + 12``, with ``w_e`` the word that holds
+the last sample of the last window, and the machine waits for the read gate
+to fall. The packet of such an attempt is one beat with TKEEP 0x00, SOP,
+TLAST, BAD and cause NO_PREAMBLE, or, after a wedge, the packet is closed
+with that cause (section `Split sectors`_). A PRE_TIMEOUT of 0 acts as 1.
 
 Load
 ----
@@ -609,22 +707,28 @@ The fit takes the last ``W`` windows, ``m = 0`` to ``W - 1`` in order.
 with ``RW = floor(2^16·6/(W·(W²-1)) + 0.5)`` and ``VW = floor(2^16/W +
 0.5)``. ``n_c`` is the sample at the centre of the fit, the first sample of
 window ``m = 0`` plus ``N·W/2``, and ``n_L = 8·w_L`` is lane 0 of the load
-word ``w_L``. The load word is nine words after the word that holds the last
-sample of the last window.
+word ``w_L`` (section `Preamble correlator`_). ``n_L - n_c`` is negative when
+the delay line places the load word before the centre of the fit.
 
-A start on word *w* sets ``B`` and, when the frequency is not held, clears
-``F``, and the step of word *w* + 1 onward uses them. A load on word ``w_L``
-uses ``P_{w_L}`` and ``S = clamp(B + (F >>> 8))`` for that word, with ``F``
-before ``dF``, and ``F`` includes ``dF`` from word ``w_L`` + 1 onward.
+A start on word *w* in slot *s* sets ``B`` and ``F`` as section `Starts and
+the held frequency`_ states, and the step of slot *s* + 1 onward uses them.
+A load on the word in slot ``s_L`` uses ``P`` and ``S = clamp(B + (F >>>
+8))`` for that slot, with ``B`` and ``F`` before the load, and the load's
+``B`` and ``F`` apply from slot ``s_L + 1`` onward.
 
-The frequency is loaded when it is not held. With ``S_z`` the clamped zone
-step, the start sets ``B = S_z`` and ``F = 0``, and the load adds
+With ``S_z`` the clamped zone step the measured frequency offset is
 
 .. code-block:: text
 
    dF = -((((S_z · S_z) >> 20) · sigma) >>> (8 + log2(N)))
 
-to ``F``. With a held frequency ``B`` and ``F`` are kept.
+in ``F`` units relative to ``S_z``. A load after a start that loaded the zone
+step sets ``F = dF``. A load after a start that kept the held frequency
+compares the held offset ``H = ((B - S_z) << 8) + F`` with the measurement.
+When ``|H - dF| <= FREQ_TOL << 8`` it keeps ``B`` and ``F`` (a *held* load).
+Otherwise it sets ``B = S_z`` and ``F = dF`` and leaves ``A`` alone. A load
+after a resume always keeps ``B`` and ``F``. STATUS.LOAD_HELD tells whether
+the last load kept them.
 
 The phase is always loaded. The required tone phase at a sampling instant is
 
@@ -675,19 +779,20 @@ cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
 packet completes when the framer hands on its last beat, which can be up to
 64 words after the attempt's end, so a start within 64 words of the previous
 attempt's end may see the flag before or after that packet's update. A start
-without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone's step and
-VGA preset, clears ``F`` and loads the measured frequency. A start with the
-flag keeps ``B``, ``F`` and ``A`` and loads the phase only. Every resume after
-a wedge keeps them too.
+without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone step
+(``B = S_z``, ``F = 0``) and the zone's VGA preset. A start with the flag
+keeps ``B``, ``F`` and ``A``, and its load decides between the held and the
+measured frequency (section `Load`_). Every resume after a wedge keeps
+``B``, ``F`` and ``A`` and loads the phase only.
 
 Loss of lock
 ------------
 
 In Track the sum of ``|z_j - U·c_j|`` over consecutive groups of LOCK_WORDS
 active words is compared with LOCK_THRESH. A LOCK_WORDS of 0 turns the
-monitor off. The first group above it declares
-loss of lock at the bit index of the ninth word after the group's last word,
-which is where the sums of that word are complete. A packet whose
+monitor off. The first group above it declares loss of lock at the first
+bit of the word in slot ``t + 9``, where *t* is the slot of the group's last
+word, which is where the sums of that word are complete. A packet whose
 data bits are not all before that index ends BAD with cause LOSS_OF_LOCK,
 after all its data bits, unless the packet is already bad for another
 cause.
@@ -709,13 +814,113 @@ bits. The servo gate must rise after those bits and 16 pad bits, or the
 packet ends with SERVO_EARLY. When the servo gate falls with the read gate
 still high, the machine resumes with Search and a phase-only load, and the
 second mark is searched in ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where
-``B'`` is the index of the first bit of the resume word. The remaining
-``SECTOR_BITS - SPLIT_BITS`` data bits follow the second mark and continue
-the same packet, with data bit *j* in lane *j* mod 8 of beat *j* div 8 across
-the split. The resync preamble must be at least 128 bits long, so that its
-load lands before the second mark in every zone. A SPLIT_BITS of
-SECTOR_BITS or more means no split. An attempt that ends without a wedge
-after the first part gives a bad packet with the cause of that end.
+``B'`` is the index of the first bit of the resume word. The resume uses the
+zone's RES_COUNT windows, and the second mark is considered only from the
+found index of the resume on. The remaining ``SECTOR_BITS - SPLIT_BITS``
+data bits follow the second mark and continue the same packet. The resync
+preamble must be at least 128 bits long, so that its load lands before the
+second mark in every zone. A SPLIT_BITS of SECTOR_BITS or more means no
+split. An attempt that ends without a wedge after the first part gives a bad
+packet with the cause of that end.
+
+The bits of each part are delivered within the latency bound, so the
+packet's beats do not wait for the wedge. The beat that holds data bit
+``SPLIT_BITS - 1`` leaves with TKEEP set for its live lanes (a prefix) and
+TLAST low. Data bit ``SPLIT_BITS`` starts a new beat in lane 0, so data bit
+*j* of the second part is in lane ``(j - SPLIT_BITS) mod 8`` of beat
+``ceil(SPLIT_BITS/8) + (j - SPLIT_BITS) div 8``. When ``SPLIT_BITS`` is a
+multiple of 8 the pre-wedge beat is full. The last beat of the packet
+carries TLAST, BAD and CAUSE as in section `Packet outcome`_. A packet that
+ends in or after the wedge without data of its second part (a read-gate fall
+in the wedge, a servo gate that stays high until the read gate falls, a
+resync timeout, or a second mark that is missed or cut short) is closed by
+one beat with TKEEP 0x00, TLAST, BAD and the cause of that end
+(READ_EARLY, NO_PREAMBLE or SYNC_MISS by the rules of section `Packet
+outcome`_ applied to the second part).
+
+Servo estimator
+===============
+
+Wedge samples
+-------------
+
+A wedge starts at word ``w_r``, the first word whose sideband has the servo
+gate high after a word with it low, and lasts while the sideband keeps the
+servo gate high. The estimator takes the DC-free samples ``xd`` of the front
+end (section `Sample front end`_) at the full sample rate, without
+interpolation and without the delay line. Sample *s* of the wedge is lane
+``s mod 8`` of word ``w_r + s div 8``. With ``SV_CTRL.EN`` = 0 no window runs
+and no result is queued.
+
+The window registers are latched at edge ``w_r + 1``, so a write during a
+wedge applies to the next wedge. Each window has a START sample and a
+length, and a window of length zero is off. Four clock-mark windows
+(SV_MARK0 to SV_MARK3) take 1 to 16 samples, and a larger length acts as 16.
+Four burst windows A to D (SV_BURST0 to SV_BURST3) take 1 to 1024 samples.
+Windows must not overlap, at most one window may end in any word, and at
+most two windows may have samples in any word. Adjacent windows may share a
+word. Results of windows that break these rules are not specified, but no
+window gives more than one result. A window whose last sample lies in a word
+with the servo gate low gives no result.
+
+Clock-mark phase
+----------------
+
+For clock-mark window *k* with START ``a`` and length *n*, with the weights
+``v_i`` (S9.0) and the scale ``K_PHASE`` (16-bit unsigned) of the active
+bank,
+
+.. code-block:: text
+
+   f_k   = sum_{i=0..n-1} xd[a + i]·v_i
+   VALUE = sat_16((-(f_k·K_PHASE)) >>> 24)
+
+The weights are the sampled derivative of the reference pulse and the
+estimate is the discrete maximum-likelihood phase of the
+timing-synchronization thesis, sections 6.3.3 and 6.3.6, with error
+``sqrt((N0/2)/vᵀv)``. For a mark of peak amplitude *a* ADC LSB, ``K_PHASE =
+2^33/(a·vᵀv)`` gives VALUE in S4.11 samples, positive when the mark is late
+in its window. The estimate is linear within about a sample of the window
+centre, so the servo processor moves each window by the previous results.
+
+Burst amplitude
+---------------
+
+For burst window *k* with START ``a`` and length *n*, with the period ``P``
+(SV_PERIOD, 4 to 16, a value outside that range acts as the nearer limit),
+the templates ``TI`` and ``TQ`` (S7.0) and the scale ``K_BURST`` of the
+active bank,
+
+.. code-block:: text
+
+   I_k   = sum_{i=0..n-1} xd[a + i]·TI[i mod P]
+   Q_k   = sum_{i=0..n-1} xd[a + i]·TQ[i mod P]
+   mag   = CORDIC magnitude of (sat_24(I_k >>> 4), sat_24(Q_k >>> 4))
+   VALUE = sat_u16((mag·K_BURST) >> 16)
+
+with the CORDIC of section `CORDIC`_. This is the maximum-likelihood
+amplitude of a burst of unknown phase, as in the timing-synchronization
+thesis, sections 7.3 and 7.4.
+
+Results and timing
+------------------
+
+Each result is queued as one beat of the servo stream (section `Servo
+stream`_) and, with the FIFO empty and TREADY high, appears on the port by
+edge ``w_x + 16``, where ``w_x`` is the word that holds the window's last
+sample. The wedge number counts wedges, enabled or not.
+
+Weight banks
+------------
+
+Two weight banks exist, each holding the weights, templates, period and both
+scales. APB reads and writes of these registers reach the shadow bank. A
+write of 1 to ``SV_CTRL.SWAP`` requests a swap, and the request stays
+pending until the next wedge. A request pending at edge ``w_r + 1``, or
+applied at that edge, exchanges the banks at that edge, and the wedge uses
+the new active bank for every window. The request then clears. While a
+swap is pending, a write to a bank register completes with PSLVERR and no
+effect. A wedge never sees a mixture of banks.
 
 Sequencer
 =========
@@ -736,10 +941,12 @@ The attempt ends at its gate event, the first later word whose sideband has
 the read gate low or the servo gate high, except for the wedge of a split
 sector (section `Split sectors`_). When both happen on one word the end
 counts as a read-gate fall. Its end index ``F`` is the bit index of the first
-bit produced by that word. The events of an attempt are passed to the framer
-through an in-order queue of eight events, and the framer judges them by bit
-index when those bits reach it. A start waits until five entries are free,
-room for every event one attempt can push.
+bit produced by that word. The events of an attempt (start, preamble found,
+suspend, resume, a second preamble found, loss of lock and end) are passed
+to the framer through an in-order queue of 16 events, and the framer judges
+them by bit index when those bits reach it. A start waits until seven
+entries are free, room for every event one attempt can push. In preset mode
+the found index of an attempt is its start index ``B``.
 
 Sync mark
 ---------
@@ -759,11 +966,14 @@ Data bit 0 is then bit ``D = m + L``.
 Packet outcome
 --------------
 
-A mark is considered only when all its bits lie before the end index, that
-is ``m + L <= F``. The packet of an attempt follows the first of these rules
-that applies. READ_EARLY becomes SERVO_EARLY when the end was a servo-gate
-rise.
+A mark is considered only when it starts at or after the found index and
+all its bits lie before the end index, that is ``m + L <= F``. The packet of
+an attempt follows the first of these rules that applies. READ_EARLY becomes
+SERVO_EARLY when the end was a servo-gate rise.
 
+0. The attempt ended by a preamble timeout. The packet is one beat with
+   TKEEP 0x00, SOP, TLAST, BAD and cause NO_PREAMBLE, whatever marks its
+   bits hold.
 1. No mark is accepted and the window was cut short (``F < B + SYNC_WIN.HI +
    L``). The packet is one beat with TKEEP 0x00, SOP, TLAST, BAD and cause
    READ_EARLY.
@@ -798,7 +1008,8 @@ Latency
 -------
 
 With TREADY high, every data bit appears on the data stream within 64 words
-of the word that holds its sampling instant, in every zone. The sampling
+of the word that holds its sampling instant, in every zone and in both parts
+of a split sector. The sampling
 instant of bit *j* produced by word *w* is ``p_k`` of that word.
 
 Registers
@@ -888,14 +1099,24 @@ is given in the following table. Access types are RW (read and write) and RO
    * - 0x040 + 4i
      - EQ_TAPi
      - RW
-     - [9:0] tap ``g_i`` (i = 0 to 9), S3.6
+     - [9:0] tap ``g_i`` (i = 0 to 9), S3.6, reads the live tap
+   * - 0x068
+     - FREQ_TOL
+     - RW
+     - [15:0] held-frequency tolerance at a load, step LSB (2^-22)
+   * - 0x06C
+     - EQ_CTRL
+     - RW
+     - [3:0] MAIN, the held tap (with the one after it), [11:8] STEP,
+       adaptation step shift
    * - 0x080
      - STATUS
      - RO
      - [0] ATTEMPT, an attempt is open at the NCO. [1] PACKET, the framer is
        inside a packet. [2] HOLD, an overflow end beat is waiting.
        [6:4] ACQ_STATE (0 Idle, 1 Preset, 2 Search, 3 Load, 4 Acquire,
-       5 Track, 6 Wedge). [7] FREQ_VALID
+       5 Track, 6 Wedge) of the word the NCO is processing. [7] FREQ_VALID.
+       [8] LOAD_HELD. [15:12] DELAY, the delay in use ``D_u``
    * - 0x084
      - NCO_STEP
      - RO
@@ -924,6 +1145,37 @@ is given in the following table. Access types are RW (read and write) and RO
      - LOAD_MAG
      - RO
      - [23:0] magnitude of the last window of the last preamble load
+   * - 0x0C0
+     - SV_CTRL
+     - RW
+     - [0] EN. [1] SWAP, write 1 to request a bank swap, reads 1 while
+       pending, a write of 0 has no effect. [2] ACTIVE, the active bank
+       (read only). [3] DROP, set when a servo result is dropped, cleared
+       by writing 1
+   * - 0x0C4
+     - SV_DROPS
+     - RO
+     - [31:0] servo results dropped, wrapping
+   * - 0x0D0 + 4k
+     - SV_MARKk
+     - RW
+     - [12:0] START, [20:16] LENGTH of clock-mark window *k* (k = 0 to 3)
+   * - 0x0E0 + 4k
+     - SV_BURSTk
+     - RW
+     - [12:0] START, [26:16] LENGTH of burst window *k* (A to D)
+   * - 0x0F0
+     - SV_PERIOD
+     - RW
+     - [4:0] burst template period ``P`` (shadow bank)
+   * - 0x0F4
+     - SV_PHASE_K
+     - RW
+     - [15:0] ``K_PHASE`` (shadow bank)
+   * - 0x0F8
+     - SV_BURST_K
+     - RW
+     - [15:0] ``K_BURST`` (shadow bank)
    * - 0x100 + 32z
      - ZONE_STEPz
      - RW
@@ -932,7 +1184,8 @@ is given in the following table. Access types are RW (read and write) and RO
      - ZONE_CFGz
      - RW
      - [7:0] VGA preset, [8] WIN32 (windows of 32 samples, else 16),
-       [14:12] WIN_COUNT (2 to 6)
+       [15:12] WIN_COUNT, windows at a start, [19:16] RES_COUNT, windows at
+       a resume (2 to 15 each), [27:24] DELAY, delay line words (0 to 12)
    * - 0x108 + 32z
      - ZONE_TONEz
      - RW
@@ -953,6 +1206,14 @@ is given in the following table. Access types are RW (read and write) and RO
      - ZONE_TARGETz
      - RW
      - [23:0] TONE_TARGET, window magnitude at the right gain
+   * - 0x300 + 4n
+     - SV_WEIGHTn
+     - RW
+     - [9:0] phase weight ``v_n`` (n = 0 to 15), S9.0 (shadow bank)
+   * - 0x340 + 4n
+     - SV_TEMPLATEn
+     - RW
+     - [7:0] ``TI[n]``, [23:16] ``TQ[n]`` (n = 0 to 15), S7.0 (shadow bank)
 
 The reset values are listed in the following table. Fields not listed reset
 to zero.
@@ -980,7 +1241,11 @@ to zero.
    * - ZONE_STEPz
      - ``floor(2^27 / (16 + z) + 0.5)``, the step of a 1.6 + 0.1z Gb/s zone
    * - ZONE_CFGz
-     - VGA 128, WIN32 0, WIN_COUNT 3
+     - VGA 128, WIN32 0, WIN_COUNT 3, RES_COUNT 3, DELAY 0
+   * - FREQ_TOL
+     - 4096
+   * - EQ_CTRL
+     - MAIN 3, STEP 4
    * - ZONE_TONEz
      - ``floor(2^22·(16 + z)/32 + 0.5)``, a quarter of the zone's bit rate
    * - ACQ_BITS
@@ -993,5 +1258,7 @@ to zero.
      - 0xFFFFFF
 
 A write to a register whose field a unit has latched (SECTOR_BITS,
-SPLIT_BITS, the sync settings, the zone at an attempt start) applies from
-the next attempt. Other fields apply within a few words of the write.
+SPLIT_BITS, the sync settings, the zone at an attempt start, the servo
+windows at a wedge) applies from the next attempt or wedge. Other fields
+apply within a few words of the write. A write of a bank register while a
+swap is pending completes with PSLVERR (section `Weight banks`_).

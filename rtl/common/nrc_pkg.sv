@@ -38,6 +38,24 @@ package nrc_pkg;
   localparam int unsigned PhaseDetWidth = 15;  // word sum of phase terms
   localparam int unsigned GainDetWidth = 15;  // word sum of gain terms
   localparam int unsigned LockDetWidth = 11;  // word sum of slicer error magnitudes
+  localparam int unsigned WinCountWidth = 4;  // correlation windows, 2..15
+  localparam int unsigned DelayWidth = 4;  // delay line words, 0..12
+  localparam int unsigned DelayMax = 12;
+  localparam int unsigned LiveTapWidth = 20;  // S3.16 adapted tap
+  localparam int unsigned LiveTapFrac = LiveTapWidth - TapWidth;
+
+  // servo estimator
+  localparam int unsigned ServoMarks = 4;
+  localparam int unsigned ServoBursts = 4;
+  localparam int unsigned ServoWeights = 16;
+  localparam int unsigned ServoWeightWidth = 10;  // S9.0 phase weight
+  localparam int unsigned ServoTemplateWidth = 8;  // S7.0 burst template
+  localparam int unsigned ServoOffsetWidth = 13;  // sample offset in the wedge
+  localparam int unsigned ServoMarkLenWidth = 5;  // 0..16 samples
+  localparam int unsigned ServoBurstLenWidth = 11;  // 0..1024 samples
+  localparam int unsigned ServoPeriodWidth = 5;  // 4..16 samples
+  localparam int unsigned ServoScaleWidth = 16;
+  localparam int unsigned ServoValueWidth = 16;
 
   localparam logic [StepWidth-1:0] StepMin = 24'h40_0000;  // 1.0 sample per bit
   localparam logic [StepWidth-1:0] StepMax = 24'h90_0000;  // 2.25 samples per bit
@@ -151,7 +169,8 @@ package nrc_pkg;
     EvEnd     = 3'd1,
     EvSuspend = 3'd2,
     EvResume  = 3'd3,
-    EvLock    = 3'd4
+    EvLock    = 3'd4,
+    EvFound   = 3'd5
   } event_kind_e;
 
   typedef struct packed {
@@ -207,6 +226,42 @@ package nrc_pkg;
   } acq_state_e;
 
   // ---------------------------------------------------------------------------
+  // Servo windows, weight bank and results
+  // ---------------------------------------------------------------------------
+  // a window of length zero is off
+  typedef struct packed {
+    logic [ServoOffsetWidth-1:0]   start;
+    logic [ServoBurstLenWidth-1:0] length;
+  } servo_window_t;
+
+  typedef logic signed [ServoWeightWidth-1:0] servo_weight_t;
+  typedef logic signed [ServoTemplateWidth-1:0] servo_template_t;
+
+  typedef struct packed {
+    servo_weight_t [ServoWeights-1:0]   weight;
+    servo_template_t [ServoWeights-1:0] tmpl_i;
+    servo_template_t [ServoWeights-1:0] tmpl_q;
+    logic [ServoPeriodWidth-1:0]        period;
+    logic [ServoScaleWidth-1:0]         phase_k;
+    logic [ServoScaleWidth-1:0]         burst_k;
+  } servo_bank_t;
+
+  typedef enum logic {
+    ServoPhase = 1'b0,
+    ServoBurst = 1'b1
+  } servo_kind_e;
+
+  // one beat of the servo stream
+  typedef struct packed {
+    logic [7:0]                 wedge;
+    logic [3:0]                 rsvd;
+    logic                       dropped;
+    servo_kind_e                kind;
+    logic [1:0]                 window;
+    logic [ServoValueWidth-1:0] value;
+  } servo_result_t;
+
+  // ---------------------------------------------------------------------------
   // Configuration from the register file
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -224,7 +279,9 @@ package nrc_pkg;
     logic [StepWidth-1:0] zone_step;
     logic [VgaWidth-1:0] zone_vga;
     logic zone_win32;
-    logic [2:0] zone_win_count;
+    logic [WinCountWidth-1:0] zone_win_count;
+    logic [WinCountWidth-1:0] zone_res_count;
+    logic [DelayWidth-1:0] zone_delay;
     logic [ToneWidth-1:0] zone_tone_inc;
     loop_gain_t zone_acq_gain;
     loop_gain_t zone_trk_gain;
@@ -238,13 +295,22 @@ package nrc_pkg;
     logic [7:0] lock_words;
     logic [23:0] lock_thresh;
     logic [AngleWidth-1:0] phase_adj;
-    // equalizer and target
+    logic [15:0] freq_tol;
+    // equalizer and target; a tap write pulses its bit of eq_tap_write
     tap_t [Taps-1:0] eq_tap;
+    logic [Taps-1:0] eq_tap_write;
+    logic [3:0] eq_main_tap;
+    logic [3:0] eq_step;
     target_t target;
     // sync and sector
     sync_cfg_t sync;
     logic [SectorWidth-1:0] sector_bits;
     logic [SectorWidth-1:0] split_bits;
+    // servo windows and the active weight bank
+    logic sv_en;
+    servo_window_t [ServoMarks-1:0] sv_mark;
+    servo_window_t [ServoBursts-1:0] sv_burst;
+    servo_bank_t sv_bank;
   } cfg_t;
 
   // status back to the register file
@@ -262,6 +328,13 @@ package nrc_pkg;
     logic signed [FreqWidth-1:0] freq;
     logic [StepWidth-1:0]        load_phase;
     logic [MagWidth-1:0]         load_mag;
+    logic                        load_held;     // last load kept the held frequency
+    logic [DelayWidth-1:0]       delay;         // delay line words in use
+    tap_t [Taps-1:0]             eq_tap;        // live taps
+    logic                        servo_rise;    // pulse: servo gate rose in the captured word
+    logic                        sv_result;     // pulse: a servo result was queued
+    logic                        sv_drop;       // pulse: a servo result was dropped
+    logic                        lock_lost;     // pulse: loss of lock declared
   } status_t;
 
 endpackage
