@@ -1241,7 +1241,8 @@ to zero.
    * - ZONE_STEPz
      - ``floor(2^27 / (16 + z) + 0.5)``, the step of a 1.6 + 0.1z Gb/s zone
    * - ZONE_CFGz
-     - VGA 128, WIN32 0, WIN_COUNT 3, RES_COUNT 3, DELAY 0
+     - VGA 128, WIN32 0, WIN_COUNT 6, RES_COUNT 6, DELAY ``floor(11·z/15 +
+       0.5)``
    * - FREQ_TOL
      - 4096
    * - EQ_CTRL
