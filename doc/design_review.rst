@@ -15,7 +15,9 @@ Findings
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, working concrete cases through it. Each fault they
 could show is listed in the following table with its fix and the test that
-covers it. A later reading of the plan added rows R1 to R6. Tests marked
+covers it. A later reading of the plan added rows R1 to R6. Rows 15 to 24
+come from the review of the change that moved acquisition ahead of the data
+path, section `Acquisition change`_. Tests marked
 *not yet built* belong to units that are not in the RTL yet, and their rules
 are already in the specification.
 
@@ -172,3 +174,94 @@ are already in the specification.
        or bridge state.
      - ``rst_apb_race`` and the testbench check that PREADY and PSLVERR
        change only at rising edges of ``pclk_i``
+
+Acquisition change
+==================
+
+The first build missed use case one at the top rates, so acquisition was
+moved ahead of the data path. A variant with a second phase load and then the
+delay-line design were each reviewed against the requirements, the plan and
+the specification as built. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A second load added up to half a bit to the NCO position at 3.1 Gb/s,
+       moving it outside ``[0, step)``, so a bit was dropped or the phase
+       invariant broke.
+     - High
+     - Variant rejected. The single load lands before the sync mark on the
+       delayed stream and sets the phase modulo one bit.
+     - ``half_bit_phase``, the NCO phase assertion, bit counts in every
+       acceptance sector
+   * - 16
+     - The second load landed after the sync mark at the top rate, and the
+       first data bits still saw 0.12 bit rms of phase error.
+     - High
+     - Delay line ahead of the interpolator, so the correlation windows cover
+       the whole preamble before the load.
+     - ``uc1_random``, ``acq_stats``
+   * - 17
+     - The held-frequency check ran after the start had kept or cleared the
+       state, so a sector at -0.4 % after one at +0.4 % kept 0.4 % of error.
+     - High
+     - A start clears state only after a zone change, with PRESET_ON_READ or
+       without a valid frequency. The load keeps the held frequency only
+       within FREQ_TOL of the measurement.
+     - ``two_sectors_offset``
+   * - 18
+     - Words straddling a load mixed the old and new sample grids and pushed
+       the loop back toward the old phase nine words later.
+     - Medium
+     - The load word and the next stay in Load and give no loop update.
+     - ``loop_response``
+   * - 19
+     - A frequency written at a resume replaced the frozen loop state with a
+       noisier measurement.
+     - Medium
+     - A resume keeps the frozen frequency and loads phase only.
+     - ``split_sector``, ``split_top``
+   * - 20
+     - A start after a zone change kept the old step until the load, so at
+       zone 15 the mark fell outside the sync window or a false mark matched.
+     - High
+     - A start after a zone change loads the zone step at once.
+     - ``zone_extremes``
+   * - 21
+     - Loading the VGA preset at a rejected held frequency threw away the
+       acquired gain inside the data.
+     - Medium
+     - The VGA preset applies only at a start that loads the zone step, and
+       the specification ranks updates of the gain integrator that land
+       together.
+     - ``two_sectors_offset``
+   * - 22
+     - Changing the delay while words were in the line dropped or repeated
+       the last data and pad bits of the previous sector.
+     - High
+     - The delay is latched at a start and changes only after 12 words of
+       read gate low, and the minimum gap is stated.
+     - ``delay_change``
+   * - 23
+     - The delay from the ADC capture edge to the NCO update is ``9 + D``
+       words, above 10 wherever ``D`` exceeds one.
+     - Requirement conflict
+     - The specification and README state the loop's own delay (nine words
+       from the interpolator's input) and the capture-to-NCO delay, and where
+       the latter exceeds 10 words.
+     - ``loop_response``
+   * - 24
+     - A 64-bit resync preamble held too few windows at the top rate, so a
+       resume timed out.
+     - High
+     - Resync preamble of 128 bits, a resume window count of its own, window
+       counts up to 15.
+     - ``split_top``
+
