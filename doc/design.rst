@@ -130,3 +130,86 @@ register file in one cycle (``reg_req_o`` pulse, ``reg_rdata_i`` and
 response held stable. The core-in-reset flag is set asynchronously by
 ``rst_ni``, synchronized into ``pclk_i`` and acted on only after
 synchronization.
+
+Equalizer adaptation and register outcomes
+==========================================
+
+Adaptation pipeline
+-------------------
+
+``nrc_eq_adapt`` is placed inside the equalizer, behind its output register.
+The equalizer carries the signs of each word's 17-sample window (nine
+history samples and eight lanes) through its two stages, so the adaptation
+receives them together with the equalized word and keeps no history of its
+own. It decides the samples with its own ``nrc_slicer`` instance. The stages
+for the word in slot *t* are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Edge
+     - Registered value
+   * - t + 6
+     - Error signs ``sgn(z_j - U·c_j)`` and the window signs. The error sign
+       is zero in lanes at or above ``count`` and in every lane of a word
+       that is not in Track with the read gate high, the servo gate low and
+       ADAPT_EN set.
+   * - t + 7
+     - ``s_i`` for each tap, a three-level tree over the eight lanes
+   * - t + 8
+     - ``s_i << STEP``, forced to zero for taps MAIN and MAIN + 1
+   * - t + 9
+     - ``t_i = sat_20(t_i - (s_i << STEP))`` in the equalizer
+
+The filter multiplies with ``t_i >>> 10`` at edge e4 of each slot, so an
+update registered at edge *t* + 9 first reaches the products of the word in
+slot *t* + 6, at edge *t* + 10. ADAPT_EN and the sideband are sampled at
+edge *t* + 6, and MAIN and STEP at edge *t* + 8.
+
+Register outcomes
+-----------------
+
+A tap write is registered by the register file as the value and a one-cycle
+pulse on ``cfg.eq_tap_write``, and the equalizer loads ``t_i = g << 10`` at
+the next edge. The drop pulse is registered once in the register file before
+it sets DROP and counts in SV_DROPS. When two changes meet on one edge, the
+register file and the equalizer resolve them as given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - Register
+     - Changes on one edge
+     - Outcome
+   * - SV_CTRL.DROP
+     - Drop pulse and a write of 1 to DROP
+     - DROP stays set and SV_DROPS counts the drop
+   * - Live tap ``t_i``
+     - EQ_TAPi write and an adaptation update
+     - ``t_i = g << 10``. The update of that tap is lost, and the other taps
+       take theirs.
+   * - Shadow bank
+     - Bank write while SWAP is pending
+     - The write completes with PSLVERR and changes nothing, even in the
+       cycle of the servo rise that performs the swap.
+   * - Active bank
+     - Write of 1 to SWAP in the servo-rise cycle
+     - The banks swap at that edge and SWAP reads 0 afterwards.
+
+Servo registers
+---------------
+
+``nrc_servo_regs`` holds SV_CTRL, SV_DROPS, the eight windows and both
+weight banks. The banks are two register sets and an active index, and a
+swap flips the index, so after a swap the shadow bank holds the values that
+were active before it. ``cfg.sv_bank`` is a multiplexer on flop outputs and
+changes only at the edge where a swap lands.
+
+The servo unit drives ``status.servo_rise`` high for one cycle, in cycle
+``c_w`` of the first word whose sideband has the servo gate high. The
+register file takes it unregistered, so that the swap lands at edge
+``w_r + 1``. ``status.sv_result`` and ``status.sv_drop`` are one-cycle
+pulses for each queued and each dropped result.

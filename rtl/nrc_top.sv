@@ -250,10 +250,11 @@ module nrc_top
   // ===========================================================================
   // Interpolator, equalizer, compactor
   // ===========================================================================
-  ip_word_t    ip_word;
-  eq_word_t    eq_word;
-  logic        dense_valid;
-  dense_word_t dense_word;
+  ip_word_t               ip_word;
+  eq_word_t               eq_word;
+  tap_t        [Taps-1:0] eq_tap;
+  logic                   dense_valid;
+  dense_word_t            dense_word;
 
   nrc_interp u_interp (
       .clk_i (clk_i),
@@ -265,11 +266,17 @@ module nrc_top
   );
 
   nrc_equalizer u_equalizer (
-      .clk_i (clk_i),
-      .rst_ni(core_rst_n),
-      .ip_i  (ip_word),
-      .taps_i(cfg.eq_tap),
-      .eq_o  (eq_word)
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .ip_i       (ip_word),
+      .tap_i      (cfg.eq_tap),
+      .tap_write_i(cfg.eq_tap_write),
+      .adapt_en_i (cfg.adapt_en),
+      .main_tap_i (cfg.eq_main_tap),
+      .step_i     (cfg.eq_step),
+      .target_i   (cfg.target),
+      .eq_o       (eq_word),
+      .tap_o      (eq_tap)
   );
 
   nrc_timing_loop u_timing_loop (
@@ -378,6 +385,7 @@ module nrc_top
     status.freq        = loop_freq;
     status.load_phase  = load_phase;
     status.load_mag    = load_mag;
+    status.eq_tap      = eq_tap;
   end
 
   // ===========================================================================

@@ -27,6 +27,8 @@
 #define NRC_LOCK_THRESH       0x038u
 #define NRC_PHASE_ADJ         0x03Cu
 #define NRC_EQ_TAP(i)         (0x040u + 4u * (unsigned)(i))
+#define NRC_FREQ_TOL          0x068u
+#define NRC_EQ_CTRL           0x06Cu
 #define NRC_STATUS            0x080u
 #define NRC_NCO_STEP          0x084u
 #define NRC_VGA_DC            0x088u
@@ -35,6 +37,13 @@
 #define NRC_BAD_PACKETS       0x094u
 #define NRC_LOAD_PHASE        0x098u
 #define NRC_LOAD_MAG          0x09Cu
+#define NRC_SV_CTRL           0x0C0u
+#define NRC_SV_DROPS          0x0C4u
+#define NRC_SV_MARK(k)        (0x0D0u + 4u * (unsigned)(k))
+#define NRC_SV_BURST(k)       (0x0E0u + 4u * (unsigned)(k))
+#define NRC_SV_PERIOD         0x0F0u
+#define NRC_SV_PHASE_K        0x0F4u
+#define NRC_SV_BURST_K        0x0F8u
 #define NRC_ZONE_STEP(z)      (0x100u + 32u * (unsigned)(z))
 #define NRC_ZONE_CFG(z)       (0x104u + 32u * (unsigned)(z))
 #define NRC_ZONE_TONE(z)      (0x108u + 32u * (unsigned)(z))
@@ -42,9 +51,14 @@
 #define NRC_ZONE_TRK(z)       (0x110u + 32u * (unsigned)(z))
 #define NRC_ZONE_THRESH(z)    (0x114u + 32u * (unsigned)(z))
 #define NRC_ZONE_TARGET(z)    (0x118u + 32u * (unsigned)(z))
+#define NRC_SV_WEIGHT(n)      (0x300u + 4u * (unsigned)(n))
+#define NRC_SV_TEMPLATE(n)    (0x340u + 4u * (unsigned)(n))
 
 #define NRC_EQ_TAP_COUNT      10u
 #define NRC_ZONE_COUNT        16u
+#define NRC_SV_MARK_COUNT     4u
+#define NRC_SV_BURST_COUNT    4u
+#define NRC_SV_WEIGHT_COUNT   16u
 
 #define NRC_ID_VALUE          0x4E524443u
 
@@ -138,9 +152,19 @@
 #define NRC_PHASE_ADJ_VALUE_SHIFT           0u
 #define NRC_PHASE_ADJ_VALUE_MASK            0x0000FFFFu
 
-/* EQ_TAPi, S3.6 */
+/* EQ_TAPi, S3.6, reads the live tap */
 #define NRC_EQ_TAP_VALUE_SHIFT              0u
 #define NRC_EQ_TAP_VALUE_MASK               0x000003FFu
+
+/* FREQ_TOL, step LSB (2^-22) */
+#define NRC_FREQ_TOL_VALUE_SHIFT            0u
+#define NRC_FREQ_TOL_VALUE_MASK             0x0000FFFFu
+
+/* EQ_CTRL, held tap MAIN (with MAIN + 1) and adaptation step shift */
+#define NRC_EQ_CTRL_MAIN_SHIFT              0u
+#define NRC_EQ_CTRL_MAIN_MASK               0x0000000Fu
+#define NRC_EQ_CTRL_STEP_SHIFT              8u
+#define NRC_EQ_CTRL_STEP_MASK               0x00000F00u
 
 /* STATUS */
 #define NRC_STATUS_ATTEMPT_SHIFT            0u
@@ -153,6 +177,10 @@
 #define NRC_STATUS_ACQ_STATE_MASK           0x00000070u
 #define NRC_STATUS_FREQ_VALID_SHIFT         7u
 #define NRC_STATUS_FREQ_VALID_MASK          0x00000080u
+#define NRC_STATUS_LOAD_HELD_SHIFT          8u
+#define NRC_STATUS_LOAD_HELD_MASK           0x00000100u
+#define NRC_STATUS_DELAY_SHIFT              12u
+#define NRC_STATUS_DELAY_MASK               0x0000F000u
 
 /* STATUS.ACQ_STATE values */
 #define NRC_ACQ_STATE_IDLE                  0u
@@ -189,6 +217,40 @@
 #define NRC_LOAD_MAG_VALUE_SHIFT            0u
 #define NRC_LOAD_MAG_VALUE_MASK             0x00FFFFFFu
 
+/* SV_CTRL, SWAP reads 1 while pending, DROP clears on a write of 1 */
+#define NRC_SV_CTRL_EN_SHIFT                0u
+#define NRC_SV_CTRL_EN_MASK                 0x00000001u
+#define NRC_SV_CTRL_SWAP_SHIFT              1u
+#define NRC_SV_CTRL_SWAP_MASK               0x00000002u
+#define NRC_SV_CTRL_ACTIVE_SHIFT            2u
+#define NRC_SV_CTRL_ACTIVE_MASK             0x00000004u
+#define NRC_SV_CTRL_DROP_SHIFT              3u
+#define NRC_SV_CTRL_DROP_MASK               0x00000008u
+
+/* SV_DROPS, wrapping count */
+#define NRC_SV_DROPS_VALUE_SHIFT            0u
+#define NRC_SV_DROPS_VALUE_MASK             0xFFFFFFFFu
+
+/* SV_MARKk, clock-mark window */
+#define NRC_SV_MARK_START_SHIFT             0u
+#define NRC_SV_MARK_START_MASK              0x00001FFFu
+#define NRC_SV_MARK_LENGTH_SHIFT            16u
+#define NRC_SV_MARK_LENGTH_MASK             0x001F0000u
+
+/* SV_BURSTk, burst window */
+#define NRC_SV_BURST_START_SHIFT            0u
+#define NRC_SV_BURST_START_MASK             0x00001FFFu
+#define NRC_SV_BURST_LENGTH_SHIFT           16u
+#define NRC_SV_BURST_LENGTH_MASK            0x07FF0000u
+
+/* SV_PERIOD, SV_PHASE_K and SV_BURST_K, shadow bank */
+#define NRC_SV_PERIOD_VALUE_SHIFT           0u
+#define NRC_SV_PERIOD_VALUE_MASK            0x0000001Fu
+#define NRC_SV_PHASE_K_VALUE_SHIFT          0u
+#define NRC_SV_PHASE_K_VALUE_MASK           0x0000FFFFu
+#define NRC_SV_BURST_K_VALUE_SHIFT          0u
+#define NRC_SV_BURST_K_VALUE_MASK           0x0000FFFFu
+
 /* ZONE_STEPz, UQ2.22 */
 #define NRC_ZONE_STEP_VALUE_SHIFT           0u
 #define NRC_ZONE_STEP_VALUE_MASK            0x00FFFFFFu
@@ -199,7 +261,11 @@
 #define NRC_ZONE_CFG_WIN32_SHIFT            8u
 #define NRC_ZONE_CFG_WIN32_MASK             0x00000100u
 #define NRC_ZONE_CFG_WIN_COUNT_SHIFT        12u
-#define NRC_ZONE_CFG_WIN_COUNT_MASK         0x00007000u
+#define NRC_ZONE_CFG_WIN_COUNT_MASK         0x0000F000u
+#define NRC_ZONE_CFG_RES_COUNT_SHIFT        16u
+#define NRC_ZONE_CFG_RES_COUNT_MASK         0x000F0000u
+#define NRC_ZONE_CFG_DELAY_SHIFT            24u
+#define NRC_ZONE_CFG_DELAY_MASK             0x0F000000u
 
 /* ZONE_TONEz, TONE_INC in UQ0.24 cycles per sample */
 #define NRC_ZONE_TONE_VALUE_SHIFT           0u
@@ -230,5 +296,15 @@
 #define NRC_ZONE_THRESH_VALUE_MASK          0x00FFFFFFu
 #define NRC_ZONE_TARGET_VALUE_SHIFT         0u
 #define NRC_ZONE_TARGET_VALUE_MASK          0x00FFFFFFu
+
+/* SV_WEIGHTn, S9.0, shadow bank */
+#define NRC_SV_WEIGHT_VALUE_SHIFT           0u
+#define NRC_SV_WEIGHT_VALUE_MASK            0x000003FFu
+
+/* SV_TEMPLATEn, TI and TQ in S7.0, shadow bank */
+#define NRC_SV_TEMPLATE_TI_SHIFT            0u
+#define NRC_SV_TEMPLATE_TI_MASK             0x000000FFu
+#define NRC_SV_TEMPLATE_TQ_SHIFT            16u
+#define NRC_SV_TEMPLATE_TQ_MASK             0x00FF0000u
 
 #endif /* NRC_REGS_H */

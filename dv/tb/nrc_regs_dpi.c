@@ -30,6 +30,8 @@ int nrc_off_lock_words(void)    { return NRC_LOCK_WORDS; }
 int nrc_off_lock_thresh(void)   { return NRC_LOCK_THRESH; }
 int nrc_off_phase_adj(void)     { return NRC_PHASE_ADJ; }
 int nrc_off_eq_tap(int i)       { return NRC_EQ_TAP(i); }
+int nrc_off_freq_tol(void)      { return NRC_FREQ_TOL; }
+int nrc_off_eq_ctrl(void)       { return NRC_EQ_CTRL; }
 int nrc_off_status(void)        { return NRC_STATUS; }
 int nrc_off_nco_step(void)      { return NRC_NCO_STEP; }
 int nrc_off_vga_dc(void)        { return NRC_VGA_DC; }
@@ -38,6 +40,13 @@ int nrc_off_packets(void)       { return NRC_PACKETS; }
 int nrc_off_bad_packets(void)   { return NRC_BAD_PACKETS; }
 int nrc_off_load_phase(void)    { return NRC_LOAD_PHASE; }
 int nrc_off_load_mag(void)      { return NRC_LOAD_MAG; }
+int nrc_off_sv_ctrl(void)       { return NRC_SV_CTRL; }
+int nrc_off_sv_drops(void)      { return NRC_SV_DROPS; }
+int nrc_off_sv_mark(int k)      { return NRC_SV_MARK(k); }
+int nrc_off_sv_burst(int k)     { return NRC_SV_BURST(k); }
+int nrc_off_sv_period(void)     { return NRC_SV_PERIOD; }
+int nrc_off_sv_phase_k(void)    { return NRC_SV_PHASE_K; }
+int nrc_off_sv_burst_k(void)    { return NRC_SV_BURST_K; }
 int nrc_off_zone_step(int z)    { return NRC_ZONE_STEP(z); }
 int nrc_off_zone_cfg(int z)     { return NRC_ZONE_CFG(z); }
 int nrc_off_zone_tone(int z)    { return NRC_ZONE_TONE(z); }
@@ -45,7 +54,12 @@ int nrc_off_zone_acq(int z)     { return NRC_ZONE_ACQ(z); }
 int nrc_off_zone_trk(int z)     { return NRC_ZONE_TRK(z); }
 int nrc_off_zone_thresh(int z)  { return NRC_ZONE_THRESH(z); }
 int nrc_off_zone_target(int z)  { return NRC_ZONE_TARGET(z); }
+int nrc_off_sv_weight(int n)    { return NRC_SV_WEIGHT(n); }
+int nrc_off_sv_template(int n)  { return NRC_SV_TEMPLATE(n); }
 int nrc_id_value(void)          { return (int)NRC_ID_VALUE; }
+int nrc_sv_mark_count(void)     { return NRC_SV_MARK_COUNT; }
+int nrc_sv_burst_count(void)    { return NRC_SV_BURST_COUNT; }
+int nrc_sv_weight_count(void)   { return NRC_SV_WEIGHT_COUNT; }
 
 /* =============================================================================
  * Field shifts
@@ -76,11 +90,27 @@ int nrc_status_packet_shift(void)         { return NRC_STATUS_PACKET_SHIFT; }
 int nrc_status_hold_shift(void)           { return NRC_STATUS_HOLD_SHIFT; }
 int nrc_status_acq_state_shift(void)      { return NRC_STATUS_ACQ_STATE_SHIFT; }
 int nrc_status_freq_valid_shift(void)     { return NRC_STATUS_FREQ_VALID_SHIFT; }
+int nrc_status_load_held_shift(void)      { return NRC_STATUS_LOAD_HELD_SHIFT; }
+int nrc_status_delay_shift(void)          { return NRC_STATUS_DELAY_SHIFT; }
+int nrc_eq_ctrl_main_shift(void)          { return NRC_EQ_CTRL_MAIN_SHIFT; }
+int nrc_eq_ctrl_step_shift(void)          { return NRC_EQ_CTRL_STEP_SHIFT; }
+int nrc_sv_ctrl_en_shift(void)            { return NRC_SV_CTRL_EN_SHIFT; }
+int nrc_sv_ctrl_swap_shift(void)          { return NRC_SV_CTRL_SWAP_SHIFT; }
+int nrc_sv_ctrl_active_shift(void)        { return NRC_SV_CTRL_ACTIVE_SHIFT; }
+int nrc_sv_ctrl_drop_shift(void)          { return NRC_SV_CTRL_DROP_SHIFT; }
+int nrc_sv_mark_start_shift(void)         { return NRC_SV_MARK_START_SHIFT; }
+int nrc_sv_mark_length_shift(void)        { return NRC_SV_MARK_LENGTH_SHIFT; }
+int nrc_sv_burst_start_shift(void)        { return NRC_SV_BURST_START_SHIFT; }
+int nrc_sv_burst_length_shift(void)       { return NRC_SV_BURST_LENGTH_SHIFT; }
+int nrc_sv_template_ti_shift(void)        { return NRC_SV_TEMPLATE_TI_SHIFT; }
+int nrc_sv_template_tq_shift(void)        { return NRC_SV_TEMPLATE_TQ_SHIFT; }
 int nrc_vga_dc_vga_shift(void)            { return NRC_VGA_DC_VGA_SHIFT; }
 int nrc_vga_dc_dc_shift(void)             { return NRC_VGA_DC_DC_SHIFT; }
 int nrc_zone_cfg_vga_shift(void)          { return NRC_ZONE_CFG_VGA_SHIFT; }
 int nrc_zone_cfg_win32_shift(void)        { return NRC_ZONE_CFG_WIN32_SHIFT; }
 int nrc_zone_cfg_win_count_shift(void)    { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
+int nrc_zone_cfg_res_count_shift(void)    { return NRC_ZONE_CFG_RES_COUNT_SHIFT; }
+int nrc_zone_cfg_delay_shift(void)        { return NRC_ZONE_CFG_DELAY_SHIFT; }
 int nrc_zone_acq_kp_shift(void)           { return NRC_ZONE_ACQ_KP_SHIFT; }
 int nrc_zone_acq_ep_shift(void)           { return NRC_ZONE_ACQ_EP_SHIFT; }
 int nrc_zone_acq_ki_shift(void)           { return NRC_ZONE_ACQ_KI_SHIFT; }
@@ -89,6 +119,33 @@ int nrc_zone_trk_kp_shift(void)           { return NRC_ZONE_TRK_KP_SHIFT; }
 int nrc_zone_trk_ep_shift(void)           { return NRC_ZONE_TRK_EP_SHIFT; }
 int nrc_zone_trk_ki_shift(void)           { return NRC_ZONE_TRK_KI_SHIFT; }
 int nrc_zone_trk_ei_shift(void)           { return NRC_ZONE_TRK_EI_SHIFT; }
+
+/* =============================================================================
+ * Field masks of the newer registers
+ * ============================================================================= */
+int nrc_zone_cfg_win_count_mask(void)     { return (int)NRC_ZONE_CFG_WIN_COUNT_MASK; }
+int nrc_zone_cfg_res_count_mask(void)     { return (int)NRC_ZONE_CFG_RES_COUNT_MASK; }
+int nrc_zone_cfg_delay_mask(void)         { return (int)NRC_ZONE_CFG_DELAY_MASK; }
+int nrc_freq_tol_value_mask(void)         { return (int)NRC_FREQ_TOL_VALUE_MASK; }
+int nrc_eq_ctrl_main_mask(void)           { return (int)NRC_EQ_CTRL_MAIN_MASK; }
+int nrc_eq_ctrl_step_mask(void)           { return (int)NRC_EQ_CTRL_STEP_MASK; }
+int nrc_status_load_held_mask(void)       { return (int)NRC_STATUS_LOAD_HELD_MASK; }
+int nrc_status_delay_mask(void)           { return (int)NRC_STATUS_DELAY_MASK; }
+int nrc_sv_ctrl_en_mask(void)             { return (int)NRC_SV_CTRL_EN_MASK; }
+int nrc_sv_ctrl_swap_mask(void)           { return (int)NRC_SV_CTRL_SWAP_MASK; }
+int nrc_sv_ctrl_active_mask(void)         { return (int)NRC_SV_CTRL_ACTIVE_MASK; }
+int nrc_sv_ctrl_drop_mask(void)           { return (int)NRC_SV_CTRL_DROP_MASK; }
+int nrc_sv_drops_value_mask(void)         { return (int)NRC_SV_DROPS_VALUE_MASK; }
+int nrc_sv_mark_start_mask(void)          { return (int)NRC_SV_MARK_START_MASK; }
+int nrc_sv_mark_length_mask(void)         { return (int)NRC_SV_MARK_LENGTH_MASK; }
+int nrc_sv_burst_start_mask(void)         { return (int)NRC_SV_BURST_START_MASK; }
+int nrc_sv_burst_length_mask(void)        { return (int)NRC_SV_BURST_LENGTH_MASK; }
+int nrc_sv_period_value_mask(void)        { return (int)NRC_SV_PERIOD_VALUE_MASK; }
+int nrc_sv_phase_k_value_mask(void)       { return (int)NRC_SV_PHASE_K_VALUE_MASK; }
+int nrc_sv_burst_k_value_mask(void)       { return (int)NRC_SV_BURST_K_VALUE_MASK; }
+int nrc_sv_weight_value_mask(void)        { return (int)NRC_SV_WEIGHT_VALUE_MASK; }
+int nrc_sv_template_ti_mask(void)         { return (int)NRC_SV_TEMPLATE_TI_MASK; }
+int nrc_sv_template_tq_mask(void)         { return (int)NRC_SV_TEMPLATE_TQ_MASK; }
 
 /* =============================================================================
  * Field values

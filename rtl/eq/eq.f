@@ -1,1 +1,2 @@
+rtl/eq/nrc_eq_adapt.sv
 rtl/eq/nrc_equalizer.sv

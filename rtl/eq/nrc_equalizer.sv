@@ -10,8 +10,16 @@ module nrc_equalizer
     input  logic                clk_i,
     input  logic                rst_ni,
     input  ip_word_t            ip_i,
-    input  tap_t     [Taps-1:0] taps_i,
-    output eq_word_t            eq_o
+    // tap writes and adaptation settings
+    input  tap_t     [Taps-1:0] tap_i,
+    input  logic     [Taps-1:0] tap_write_i,
+    input  logic                adapt_en_i,
+    input  logic     [     3:0] main_tap_i,
+    input  logic     [     3:0] step_i,
+    input  target_t             target_i,
+    output eq_word_t            eq_o,
+    // live taps g_i
+    output tap_t     [Taps-1:0] tap_o
 );
 
   localparam int unsigned HistoryDepth = Taps - 1;
@@ -27,22 +35,68 @@ module nrc_equalizer
   localparam logic signed [ShiftWidth-1:0] EqMax = ShiftWidth'((1 << (EqWidth - 1)) - 1);
   localparam logic signed [ShiftWidth-1:0] EqMin = -ShiftWidth'(1 << (EqWidth - 1));
 
+  localparam int unsigned DiffWidth = LiveTapWidth + 1;
+
   typedef logic signed [PairWidth-1:0] pair_sum_t;
+  typedef logic signed [LiveTapWidth-1:0] live_tap_t;
+  typedef logic signed [DiffWidth-1:0] tap_diff_t;
+
+  localparam tap_diff_t LiveTapMax = tap_diff_t'((1 << (LiveTapWidth - 1)) - 1);
+  localparam tap_diff_t LiveTapMin = -tap_diff_t'(1 << (LiveTapWidth - 1));
+
+  function automatic live_tap_t [Taps-1:0] live_tap_reset();
+    live_tap_reset    = '0;
+    live_tap_reset[3] = live_tap_t'(32) <<< LiveTapFrac;
+  endfunction
+
+  localparam live_tap_t [Taps-1:0] LiveTapReset = live_tap_reset();
 
   // ===========================================================================
-  // Tap source
+  // Live taps
   // ===========================================================================
-  // Sign-sign adaptation will update these registers in place of the plain
-  // load from the register file.
-  tap_t [Taps-1:0] tap_q;
+  // A register write lands on the same edge as an update of that tap and
+  // replaces it, so the update is lost.
+  logic                                   update;
+  logic      [Taps-1:0][LiveTapWidth-1:0] delta;
+  live_tap_t [Taps-1:0]                   live_tap_d;
+  live_tap_t [Taps-1:0]                   live_tap_q;
+  tap_diff_t [Taps-1:0]                   tap_diff;
+  tap_t      [Taps-1:0]                   filter_tap;
+
+  always_comb begin
+    for (int i = 0; i < Taps; i++) begin
+      tap_diff[i]   = tap_diff_t'(live_tap_q[i]) - tap_diff_t'($signed(delta[i]));
+      live_tap_d[i] = live_tap_q[i];
+      if (tap_write_i[i]) begin
+        live_tap_d[i] = {tap_i[i], LiveTapFrac'(0)};
+      end else if (update) begin
+        if (tap_diff[i] > LiveTapMax) begin
+          live_tap_d[i] = LiveTapMax[LiveTapWidth-1:0];
+        end else if (tap_diff[i] < LiveTapMin) begin
+          live_tap_d[i] = LiveTapMin[LiveTapWidth-1:0];
+        end else begin
+          live_tap_d[i] = tap_diff[i][LiveTapWidth-1:0];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_q <= '0;
+      live_tap_q <= LiveTapReset;
     end else begin
-      tap_q <= taps_i;
+      live_tap_q <= live_tap_d;
     end
   end
+
+  // the filter takes g_i = t_i >>> 10
+  always_comb begin
+    for (int i = 0; i < Taps; i++) begin
+      filter_tap[i] = live_tap_q[i][LiveTapWidth-1-:TapWidth];
+    end
+  end
+
+  assign tap_o = filter_tap;
 
   // ===========================================================================
   // Sample window and history
@@ -77,6 +131,21 @@ module nrc_equalizer
     end
   end
 
+  // signs of the window for the adaptation, carried alongside the filter
+  logic [WindowDepth-1:0] y_pos;
+  logic [WindowDepth-1:0] y_neg;
+  logic [WindowDepth-1:0] stage_y_pos_q;
+  logic [WindowDepth-1:0] stage_y_neg_q;
+  logic [WindowDepth-1:0] eq_y_pos_q;
+  logic [WindowDepth-1:0] eq_y_neg_q;
+
+  always_comb begin
+    for (int m = 0; m < WindowDepth; m++) begin
+      y_pos[m] = window[m] > 0;
+      y_neg[m] = window[m] < 0;
+    end
+  end
+
   // ===========================================================================
   // Stage 1: products and pair sums (edge e4)
   // ===========================================================================
@@ -89,7 +158,7 @@ module nrc_equalizer
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       for (int i = 0; i < Taps; i++) begin
-        product[j][i] = ProductWidth'(tap_q[i]) * ProductWidth'(window[HistoryDepth+j-i]);
+        product[j][i] = ProductWidth'(filter_tap[i]) * ProductWidth'(window[HistoryDepth+j-i]);
       end
       for (int p = 0; p < Pairs; p++) begin
         pair_sum_d[j][p] = PairWidth'(product[j][2*p]) + PairWidth'(product[j][2*p+1]);
@@ -105,9 +174,13 @@ module nrc_equalizer
     if (!rst_ni) begin
       stage_count_q <= '0;
       stage_sb_q    <= '0;
+      stage_y_pos_q <= '0;
+      stage_y_neg_q <= '0;
     end else begin
       stage_count_q <= ip_i.count;
       stage_sb_q    <= ip_i.sb;
+      stage_y_pos_q <= y_pos;
+      stage_y_neg_q <= y_neg;
     end
   end
 
@@ -151,15 +224,36 @@ module nrc_equalizer
     if (!rst_ni) begin
       eq_count_q <= '0;
       eq_sb_q    <= '0;
+      eq_y_pos_q <= '0;
+      eq_y_neg_q <= '0;
     end else begin
       eq_count_q <= stage_count_q;
       eq_sb_q    <= stage_sb_q;
+      eq_y_pos_q <= stage_y_pos_q;
+      eq_y_neg_q <= stage_y_neg_q;
     end
   end
 
   assign eq_o.sample = eq_sample_q;
   assign eq_o.count  = eq_count_q;
   assign eq_o.sb     = eq_sb_q;
+
+  // ===========================================================================
+  // Adaptation (e6 to e8)
+  // ===========================================================================
+  nrc_eq_adapt u_adapt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .target_i  (target_i),
+      .adapt_en_i(adapt_en_i),
+      .main_tap_i(main_tap_i),
+      .step_i    (step_i),
+      .eq_i      (eq_o),
+      .y_pos_i   (eq_y_pos_q),
+      .y_neg_i   (eq_y_neg_q),
+      .update_o  (update),
+      .delta_o   (delta)
+  );
 
   // ===========================================================================
   // Assertions
@@ -170,5 +264,11 @@ module nrc_equalizer
   `NRC_ASSERT(IdleLanesZero_A,
               (eq_o.sample & ({(Lanes * EqWidth) {1'b1}} << (EqWidth * eq_o.count))) == '0)
   `NRC_ASSERT(EmptyWordKeepsHistory_A, ip_i.count != '0 || history_d == history_q)
+  `NRC_ASSERT(TapsStillWithoutUpdate_A, !update && tap_write_i == '0 |=> $stable(live_tap_q))
+
+  for (genvar i = 0; i < Taps; i++) begin : g_tap_checks
+    `NRC_ASSERT(WrittenTapLoaded_A,
+                tap_write_i[i] |=> live_tap_q[i] == {$past(tap_i[i]), LiveTapFrac'(0)})
+  end
 
 endmodule

@@ -47,6 +47,8 @@ module nrc_regfile
   localparam logic [11:0] LockThreshOffset  = 12'h038;
   localparam logic [11:0] PhaseAdjOffset    = 12'h03C;
   localparam logic [11:0] EqTapOffset       = 12'h040;
+  localparam logic [11:0] FreqTolOffset     = 12'h068;
+  localparam logic [11:0] EqCtrlOffset      = 12'h06C;
   localparam logic [11:0] StatusOffset      = 12'h080;
   localparam logic [11:0] NcoStepOffset     = 12'h084;
   localparam logic [11:0] VgaDcOffset       = 12'h088;
@@ -75,15 +77,17 @@ module nrc_regfile
   // Zone entry
   // ===========================================================================
   typedef struct packed {
-    logic [StepWidth-1:0] step;
-    logic [VgaWidth-1:0]  vga;
-    logic                 win32;
-    logic [2:0]           win_count;
-    logic [ToneWidth-1:0] tone_inc;
-    loop_gain_t           acq_gain;
-    loop_gain_t           trk_gain;
-    logic [MagWidth-1:0]  pre_thresh;
-    logic [MagWidth-1:0]  tone_target;
+    logic [StepWidth-1:0]     step;
+    logic [VgaWidth-1:0]      vga;
+    logic                     win32;
+    logic [WinCountWidth-1:0] win_count;
+    logic [WinCountWidth-1:0] res_count;
+    logic [DelayWidth-1:0]    delay;
+    logic [ToneWidth-1:0]     tone_inc;
+    loop_gain_t               acq_gain;
+    loop_gain_t               trk_gain;
+    logic [MagWidth-1:0]      pre_thresh;
+    logic [MagWidth-1:0]      tone_target;
   } zone_t;
 
   // Two gains share one register, the first in [12:0] and the second in [28:16]
@@ -105,7 +109,9 @@ module nrc_regfile
       ZoneCfgWord: begin
         data[7:0]   = zone.vga;
         data[8]     = zone.win32;
-        data[14:12] = zone.win_count;
+        data[15:12] = zone.win_count;
+        data[19:16] = zone.res_count;
+        data[27:24] = zone.delay;
       end
       ZoneToneWord:   data[ToneWidth-1:0] = zone.tone_inc;
       ZoneAcqWord:    data = gain_pair_read(zone.acq_gain.prop, zone.acq_gain.integ);
@@ -124,7 +130,9 @@ module nrc_regfile
       ZoneCfgWord: begin
         next.vga       = data[7:0];
         next.win32     = data[8];
-        next.win_count = data[14:12];
+        next.win_count = data[15:12];
+        next.res_count = data[19:16];
+        next.delay     = data[27:24];
       end
       ZoneToneWord:   next.tone_inc = data[ToneWidth-1:0];
       ZoneAcqWord: begin
@@ -150,12 +158,19 @@ module nrc_regfile
     return StepWidth'(((1 << 28) + 16 + zone) / (32 + 2 * zone));
   endfunction
 
+  // Delay line words, floor(11 z / 15 + 0.5) in integers
+  function automatic logic [DelayWidth-1:0] zone_delay_reset(int unsigned zone);
+    return DelayWidth'((22 * zone + 15) / 30);
+  endfunction
+
   // A quarter of the zone's bit rate, 2^22 (16 + z) / 32, needs no rounding
   function automatic zone_t zone_reset(int unsigned zone);
     zone_t entry = '0;
     entry.step      = zone_step_reset(zone);
     entry.vga       = 8'd128;
-    entry.win_count = 3'd3;
+    entry.win_count = WinCountWidth'(6);
+    entry.res_count = WinCountWidth'(6);
+    entry.delay     = zone_delay_reset(zone);
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
     return entry;
   endfunction
@@ -173,6 +188,8 @@ module nrc_regfile
     next.zone_vga         = zone.vga;
     next.zone_win32       = zone.win32;
     next.zone_win_count   = zone.win_count;
+    next.zone_res_count   = zone.res_count;
+    next.zone_delay       = zone.delay;
     next.zone_tone_inc    = zone.tone_inc;
     next.zone_acq_gain    = zone.acq_gain;
     next.zone_trk_gain    = zone.trk_gain;
@@ -189,7 +206,10 @@ module nrc_regfile
     cfg.pre_timeout    = 8'd32;
     cfg.lock_words     = 8'd32;
     cfg.lock_thresh    = 24'hFF_FFFF;
+    cfg.freq_tol       = 16'd4096;
     cfg.eq_tap[3]      = 10'sd32;
+    cfg.eq_main_tap    = 4'd3;
+    cfg.eq_step        = 4'd4;
     cfg.target.coef[0] = 3'sd1;
     cfg.target.coef[2] = -3'sd1;
     cfg.target.unit    = 5'd16;
@@ -200,7 +220,15 @@ module nrc_regfile
     return cfg_with_zone(cfg, zone_reset(0));
   endfunction
 
+  // Live taps read back their reset value before the equalizer reports them
+  function automatic status_t status_reset();
+    status_t status = '0;
+    status.eq_tap[3] = 10'sd32;
+    return status;
+  endfunction
+
   localparam cfg_t CfgReset = cfg_reset();
+  localparam status_t StatusReset = status_reset();
   localparam zone_t [Zones-1:0] ZoneReset = zone_reset_table();
 
   // ===========================================================================
@@ -227,6 +255,10 @@ module nrc_regfile
   logic                    mapped;
   logic                    read_only;
   logic                    write_en;
+  logic                    servo_hit;
+  logic                    servo_read_only;
+  logic                    servo_locked;
+  logic    [         31:0] servo_rdata;
 
   assign word          = reg_addr_i[11:2];
   assign tap_index     = reg_addr_i[5:2];
@@ -244,7 +276,10 @@ module nrc_regfile
     read_only   = 1'b0;
 
     if (tap_hit) begin
-      reg_rdata_o[TapWidth-1:0] = cfg_q.eq_tap[tap_index];
+      reg_rdata_o[TapWidth-1:0] = status_q.eq_tap[tap_index];
+    end else if (servo_hit) begin
+      reg_rdata_o = servo_rdata;
+      read_only   = servo_read_only;
     end else if (zone_hit) begin
       reg_rdata_o = zone_read(zone_q[zone_index], zone_register);
     end else begin
@@ -288,13 +323,20 @@ module nrc_regfile
         LockWordsOffset[11:2]:   reg_rdata_o[7:0] = cfg_q.lock_words;
         LockThreshOffset[11:2]:  reg_rdata_o[23:0] = cfg_q.lock_thresh;
         PhaseAdjOffset[11:2]:    reg_rdata_o[AngleWidth-1:0] = cfg_q.phase_adj;
+        FreqTolOffset[11:2]:     reg_rdata_o[15:0] = cfg_q.freq_tol;
+        EqCtrlOffset[11:2]: begin
+          reg_rdata_o[3:0]  = cfg_q.eq_main_tap;
+          reg_rdata_o[11:8] = cfg_q.eq_step;
+        end
         StatusOffset[11:2]: begin
-          reg_rdata_o[0]   = status_q.attempt;
-          reg_rdata_o[1]   = status_q.packet;
-          reg_rdata_o[2]   = status_q.hold;
-          reg_rdata_o[6:4] = status_q.acq_state;
-          reg_rdata_o[7]   = status_q.freq_valid;
-          read_only        = 1'b1;
+          reg_rdata_o[0]     = status_q.attempt;
+          reg_rdata_o[1]     = status_q.packet;
+          reg_rdata_o[2]     = status_q.hold;
+          reg_rdata_o[6:4]   = status_q.acq_state;
+          reg_rdata_o[7]     = status_q.freq_valid;
+          reg_rdata_o[8]     = status_q.load_held;
+          reg_rdata_o[15:12] = status_q.delay;
+          read_only          = 1'b1;
         end
         NcoStepOffset[11:2]: begin
           reg_rdata_o[StepWidth-1:0] = status_q.nco_step;
@@ -330,20 +372,51 @@ module nrc_regfile
     end
   end
 
-  assign reg_err_o = !mapped || (reg_write_i && (read_only || (reg_strb_i != 4'hF)));
-  assign write_en  = reg_req_i && reg_write_i && !reg_err_o;
+  assign reg_err_o = !mapped ||
+      (reg_write_i && (read_only || servo_locked || (reg_strb_i != 4'hF)));
+  assign write_en = reg_req_i && reg_write_i && !reg_err_o;
+
+  // ===========================================================================
+  // Servo registers
+  // ===========================================================================
+  // The bank swap takes the servo rise straight from the servo unit, because
+  // it must land on the edge that ends the rise cycle.
+  logic                            sv_en;
+  servo_window_t [ ServoMarks-1:0] sv_mark;
+  servo_window_t [ServoBursts-1:0] sv_burst;
+  servo_bank_t                     sv_bank;
+
+  nrc_servo_regs u_servo_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_i      (word),
+      .write_i     (write_en),
+      .wdata_i     (reg_wdata_i),
+      .hit_o       (servo_hit),
+      .read_only_o (servo_read_only),
+      .locked_o    (servo_locked),
+      .rdata_o     (servo_rdata),
+      .servo_rise_i(status_i.servo_rise),
+      .drop_i      (status_q.sv_drop),
+      .en_o        (sv_en),
+      .mark_o      (sv_mark),
+      .burst_o     (sv_burst),
+      .bank_o      (sv_bank)
+  );
 
   // ===========================================================================
   // Configuration registers
   // ===========================================================================
   always_comb begin
     // Selected zone, one cycle behind CTRL.ZONE and the zone table
-    cfg_d  = cfg_with_zone(cfg_q, zone_q[cfg_q.zone]);
-    zone_d = zone_q;
+    cfg_d              = cfg_with_zone(cfg_q, zone_q[cfg_q.zone]);
+    cfg_d.eq_tap_write = '0;
+    zone_d             = zone_q;
 
     if (write_en) begin
       if (tap_hit) begin
-        cfg_d.eq_tap[tap_index] = reg_wdata_i[TapWidth-1:0];
+        cfg_d.eq_tap[tap_index]       = reg_wdata_i[TapWidth-1:0];
+        cfg_d.eq_tap_write[tap_index] = 1'b1;
       end else if (zone_hit) begin
         zone_d[zone_index] = zone_write(zone_q[zone_index], zone_register, reg_wdata_i[28:0]);
       end else begin
@@ -386,6 +459,11 @@ module nrc_regfile
           LockWordsOffset[11:2]:   cfg_d.lock_words = reg_wdata_i[7:0];
           LockThreshOffset[11:2]:  cfg_d.lock_thresh = reg_wdata_i[23:0];
           PhaseAdjOffset[11:2]:    cfg_d.phase_adj = reg_wdata_i[AngleWidth-1:0];
+          FreqTolOffset[11:2]:     cfg_d.freq_tol = reg_wdata_i[15:0];
+          EqCtrlOffset[11:2]: begin
+            cfg_d.eq_main_tap = reg_wdata_i[3:0];
+            cfg_d.eq_step     = reg_wdata_i[11:8];
+          end
           default:                 ;
         endcase
       end
@@ -402,7 +480,19 @@ module nrc_regfile
     end
   end
 
-  assign cfg_o = cfg_q;
+  // Loss of lock and queued results have no register, and the swap takes
+  // the servo rise unregistered
+  logic unused_status;
+  assign unused_status = status_q.lock_lost ^ status_q.sv_result ^ status_q.servo_rise;
+
+  // The servo fields of cfg_q stay at reset, since nrc_servo_regs holds them
+  always_comb begin
+    cfg_o          = cfg_q;
+    cfg_o.sv_en    = sv_en;
+    cfg_o.sv_mark  = sv_mark;
+    cfg_o.sv_burst = sv_burst;
+    cfg_o.sv_bank  = sv_bank;
+  end
 
   // ===========================================================================
   // Status and packet counters
@@ -410,7 +500,7 @@ module nrc_regfile
   // The counters take the registered pulses and trail the framer by a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_q      <= '0;
+      status_q      <= StatusReset;
       packets_q     <= '0;
       bad_packets_q <= '0;
     end else begin
@@ -430,7 +520,11 @@ module nrc_regfile
   `NRC_ASSERT(BadWithDone_A, status_i.packet_bad |-> status_i.packet_done)
   `NRC_ASSERT(AcqStateLegal_A, status_i.acq_state != AcqRsvd)
   `NRC_ASSERT(ZoneSelected_A, !write_en && $stable(cfg_q.zone) && $stable(zone_q)
-                              |-> cfg_q == cfg_d)
+                              && (cfg_q.eq_tap_write == '0) |-> cfg_q == cfg_d)
+  `NRC_ASSERT(TapWriteOnePulse_A, $onehot0(cfg_q.eq_tap_write))
+  `NRC_ASSERT(TapWriteFromAccess_A, cfg_q.eq_tap_write != '0 |-> $past(write_en && tap_hit))
+  `NRC_ASSERT(OneBlockHit_A, $onehot0({tap_hit, servo_hit, zone_hit}))
+  `NRC_ASSERT(LockedWriteRefused_A, reg_write_i && servo_locked |-> reg_err_o)
   `NRC_ASSERT(WriteOnlyWhenLegal_A, write_en |-> mapped && !read_only && (reg_strb_i == 4'hF))
   `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
   `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
