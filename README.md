@@ -26,16 +26,16 @@ equalized samples on AXI4-Stream. Software controls the block through APB4.
 | Front end: capture, DC estimate loop, VGA code and gain integrator | Built |
 | NCO with per-word recurrence, 0 to 8 bits a word | Built, preset phase or closed loop |
 | 32-phase 8-tap interpolator, generated coefficient table | Built |
-| 10-tap bit-rate equalizer | Built, fixed taps |
+| 10-tap bit-rate equalizer | Built, 20-bit live taps |
 | Compactor | Built |
 | Six radix-4 sliding-block Viterbi engines, postcoder | Built |
 | Framer: sync search with tolerance, packets, causes | Built |
 | 8-beat skid buffer with overflow and ordering rules | Built |
-| APB4 bridge and register file | Built, partial map |
+| APB4 bridge and register file | Built, full map with two servo weight banks |
 | Timing and gain loops: slicer, Mueller-Muller and gain detectors, nine-word loop | Built; acquisition performance below target (known issues) |
 | Acquisition: correlator with image removal, CORDIC, least-squares load | Built; acquisition performance below target (known issues) |
 | Split sectors, loss of lock, missing preamble | Built, under verification (known issues) |
-| Equalizer adaptation (sign-sign LMS) | Not yet built |
+| Equalizer adaptation (sign-sign LMS) | Built, under verification |
 | Servo estimator and servo stream | Not yet built, `servo_tvalid_o` held low |
 | Interrupts | Not yet built, `irq_o` held low |
 
