@@ -6,4 +6,5 @@
 -f rtl/eq/eq.f
 -f rtl/det/det.f
 -f rtl/seq/seq.f
+-f rtl/servo/servo.f
 rtl/nrc_top.sv

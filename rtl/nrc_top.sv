@@ -361,6 +361,33 @@ module nrc_top
   );
 
   // ===========================================================================
+  // Servo estimator
+  // ===========================================================================
+  logic          servo_rise;
+  logic          servo_result;
+  logic          servo_drop;
+  servo_result_t servo_tdata;
+
+  nrc_servo u_servo (
+      .clk_i    (clk_i),
+      .rst_ni   (core_rst_n),
+      .sb_i     (adc_word.sb),
+      .xd_word_i(xd_word),
+      .en_i     (cfg.sv_en),
+      .mark_i   (cfg.sv_mark),
+      .burst_i  (cfg.sv_burst),
+      .bank_i   (cfg.sv_bank),
+      .rise_o   (servo_rise),
+      .result_o (servo_result),
+      .drop_o   (servo_drop),
+      .tvalid_o (servo_tvalid_o),
+      .tready_i (servo_tready_i),
+      .tdata_o  (servo_tdata)
+  );
+
+  assign servo_tdata_o = servo_tdata;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
   always_comb begin
@@ -378,14 +405,15 @@ module nrc_top
     status.freq        = loop_freq;
     status.load_phase  = load_phase;
     status.load_mag    = load_mag;
+    status.servo_rise  = servo_rise;
+    status.sv_result   = servo_result;
+    status.sv_drop     = servo_drop;
   end
 
   // ===========================================================================
-  // Units not yet built: servo stream and interrupt held idle
+  // Interrupt, not yet built
   // ===========================================================================
-  assign servo_tvalid_o = 1'b0;
-  assign servo_tdata_o  = '0;
-  assign irq_o          = 1'b0;
+  assign irq_o = 1'b0;
 
   `NRC_ASSERT(EventQueueNoOverflow_A, !(event_push && event_full))
   `NRC_ASSERT(OneGainSource_A, !(loop_gain_valid && tone_gain_valid))
