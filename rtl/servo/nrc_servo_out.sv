@@ -32,6 +32,7 @@ module nrc_servo_out
   localparam int unsigned PendingDepth = 8;
   localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
 
+  typedef logic signed [AccWidth-1:0] acc_t;
   typedef logic signed [CordicInWidth-1:0] cordic_in_t;
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [HalfProductWidth-1:0] half_product_t;
@@ -46,15 +47,14 @@ module nrc_servo_out
     logic signed [PhaseOperandWidth-1:0] neg_phase;
   } pending_t;
 
-  function automatic cordic_in_t cordic_input(logic signed [AccWidth-1:0] sum);
-    logic signed [AccWidth-1:0] reduced;
-    reduced = sum >>> CordicShift;
-    if (reduced > AccWidth'({1'b0, {(CordicInWidth - 1) {1'b1}}})) begin
-      return {1'b0, {(CordicInWidth - 1) {1'b1}}};
-    end else if (reduced < -AccWidth'({1'b1, {(CordicInWidth - 1) {1'b0}}})) begin
-      return {1'b1, {(CordicInWidth - 1) {1'b0}}};
-    end
-    return CordicInWidth'(reduced);
+  localparam scaled_t PhaseMax = scaled_t'(2 ** (ServoValueWidth - 1) - 1);
+  localparam scaled_t PhaseMin = scaled_t'(-(2 ** (ServoValueWidth - 1)));
+  localparam scaled_t BurstMax = scaled_t'(2 ** ServoValueWidth - 1);
+
+  // A legal window sums to less than 2^26 in magnitude, so the shifted sum
+  // always fits and sat_24 of the specification never acts.
+  function automatic cordic_in_t cordic_input(acc_t sum);
+    return CordicInWidth'(sum >>> CordicShift);
   endfunction
 
   // window on its way to the output
@@ -169,17 +169,17 @@ module nrc_servo_out
       shifted = scaled >>> BurstShift;
       if (shifted < 0) begin
         value = '0;
-      end else if (shifted > ScaledWidth'({ServoValueWidth{1'b1}})) begin
+      end else if (shifted > BurstMax) begin
         value = '1;
       end else begin
         value = ServoValueWidth'(shifted);
       end
     end else begin
       shifted = scaled >>> PhaseShift;
-      if (shifted > ScaledWidth'({1'b0, {(ServoValueWidth - 1) {1'b1}}})) begin
-        value = {1'b0, {(ServoValueWidth - 1) {1'b1}}};
-      end else if (shifted < -ScaledWidth'({1'b1, {(ServoValueWidth - 1) {1'b0}}})) begin
-        value = {1'b1, {(ServoValueWidth - 1) {1'b0}}};
+      if (shifted > PhaseMax) begin
+        value = ServoValueWidth'(PhaseMax);
+      end else if (shifted < PhaseMin) begin
+        value = ServoValueWidth'(PhaseMin);
       end else begin
         value = ServoValueWidth'(shifted);
       end
@@ -275,6 +275,7 @@ module nrc_servo_out
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  `NRC_ASSERT_INIT(CordicInputFits_A, AccWidth - CordicShift <= CordicInWidth)
   `NRC_ASSERT(PendingNoOverflow_A, !(end_valid_i && pending_full))
   `NRC_ASSERT(PendingNoUnderflow_A, !(mag_valid && pending_empty))
   `NRC_ASSERT(QueueNoOverflow_A, !(queue_push && queue_full))
