@@ -369,20 +369,17 @@ module nrc_top
   servo_result_t servo_tdata;
 
   nrc_servo u_servo (
-      .clk_i    (clk_i),
-      .rst_ni   (core_rst_n),
-      .sb_i     (adc_word.sb),
-      .xd_word_i(xd_word),
-      .en_i     (cfg.sv_en),
-      .mark_i   (cfg.sv_mark),
-      .burst_i  (cfg.sv_burst),
-      .bank_i   (cfg.sv_bank),
-      .rise_o   (servo_rise),
-      .result_o (servo_result),
-      .drop_o   (servo_drop),
-      .tvalid_o (servo_tvalid_o),
-      .tready_i (servo_tready_i),
-      .tdata_o  (servo_tdata)
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .sb_i        (adc_word.sb),
+      .xd_i        (xd_word),
+      .cfg_i       (cfg),
+      .servo_rise_o(servo_rise),
+      .sv_result_o (servo_result),
+      .sv_drop_o   (servo_drop),
+      .tvalid_o    (servo_tvalid_o),
+      .tready_i    (servo_tready_i),
+      .tdata_o     (servo_tdata)
   );
 
   assign servo_tdata_o = servo_tdata;

@@ -8,24 +8,22 @@ module nrc_servo
   import nrc_pkg::*;
   import nrc_servo_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    // captured word sideband and the DC-free copy one cycle later
-    input  sideband_t                       sb_i,
-    input  xd_word_t                        xd_word_i,
-    // configuration
-    input  logic                            en_i,
-    input  servo_window_t [ ServoMarks-1:0] mark_i,
-    input  servo_window_t [ServoBursts-1:0] burst_i,
-    input  servo_bank_t                     bank_i,
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    // captured word sideband, and the DC-free copy of that word one cycle later
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sideband_t     sb_i,
+    input  xd_word_t      xd_i,
+    input  cfg_t          cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // status pulses
-    output logic                            rise_o,
-    output logic                            result_o,
-    output logic                            drop_o,
+    output logic          servo_rise_o,
+    output logic          sv_result_o,
+    output logic          sv_drop_o,
     // servo stream
-    output logic                            tvalid_o,
-    input  logic                            tready_i,
-    output servo_result_t                   tdata_o
+    output logic          tvalid_o,
+    input  logic          tready_i,
+    output servo_result_t tdata_o
 );
 
   // ===========================================================================
@@ -37,8 +35,8 @@ module nrc_servo
   wedge_t                       wedge_q;
   logic   [WordOffsetWidth-1:0] offset_q;
 
-  assign rise   = sb_i.servo_gate && !gate_q;
-  assign rise_o = rise;
+  assign rise = sb_i.servo_gate && !gate_q;
+  assign servo_rise_o = rise;
 
   // The offset rests at its top value outside a wedge, which no window
   // reaches, so a run of words past the last window cannot wrap onto one.
@@ -68,7 +66,7 @@ module nrc_servo
   window_plan_t  [Windows-1:0] plan_q;
   logic          [Windows-1:0] window_on;
 
-  assign window_cfg = {burst_i, mark_i};
+  assign window_cfg = {cfg_i.sv_burst, cfg_i.sv_mark};
 
   function automatic logic [ServoBurstLenWidth-1:0] window_length(
       logic [ServoBurstLenWidth-1:0] length, logic mark);
@@ -85,7 +83,7 @@ module nrc_servo
   endfunction
 
   for (genvar j = 0; j < Windows; j++) begin : gen_window_on
-    assign window_on[j] = en_i && (window_cfg[j].length != '0);
+    assign window_on[j] = cfg_i.sv_en && (window_cfg[j].length != '0);
   end
 
   always_comb begin
@@ -142,7 +140,7 @@ module nrc_servo
   logic       [Windows-1:0] open_q;
   lane_mask_t [Windows-1:0] lanes;
 
-  assign gate = xd_word_i.sb.servo_gate;
+  assign gate = xd_i.sb.servo_gate;
 
   always_comb begin
     for (int j = 0; j < Windows; j++) begin
@@ -175,9 +173,9 @@ module nrc_servo
   word_ctl_t                          ctl_d;
   word_ctl_t                          ctl_q;
 
-  assign period = (bank_i.period < ServoPeriodWidth'(PeriodMin)) ? ServoPeriodWidth'(PeriodMin) :
-      (bank_i.period > ServoPeriodWidth'(PeriodMax)) ? ServoPeriodWidth'(PeriodMax) :
-      bank_i.period;
+  assign period = (cfg_i.sv_bank.period < ServoPeriodWidth'(PeriodMin)) ? ServoPeriodWidth'(PeriodMin) :
+      (cfg_i.sv_bank.period > ServoPeriodWidth'(PeriodMax)) ? ServoPeriodWidth'(PeriodMax) :
+      cfg_i.sv_bank.period;
 
   always_comb begin
     for (int s = 0; s < LaneSets; s++) begin
@@ -226,7 +224,7 @@ module nrc_servo
         last_d.window   = 2'(j);
       end
     end
-    last_d.valid = en_i && (ends != '0);
+    last_d.valid = cfg_i.sv_en && (ends != '0);
     last_d.wedge = wedge_q;
   end
 
@@ -241,7 +239,7 @@ module nrc_servo
       samples_q <= '0;
     end else begin
       ctl_q     <= ctl_d;
-      samples_q <= xd_word_i.sample;
+      samples_q <= xd_i.sample;
     end
   end
 
@@ -258,7 +256,7 @@ module nrc_servo
       .rst_ni     (rst_ni),
       .samples_i  (samples_q),
       .ctl_i      (ctl_q),
-      .bank_i     (bank_i),
+      .bank_i     (cfg_i.sv_bank),
       .end_valid_o(end_valid),
       .end_tag_o  (end_tag),
       .sum_a_o    (sum_a),
@@ -272,15 +270,12 @@ module nrc_servo
       .end_tag_i  (end_tag),
       .sum_a_i    (sum_a),
       .sum_b_i    (sum_b),
-      .result_o   (result_o),
-      .drop_o     (drop_o),
+      .result_o   (sv_result_o),
+      .drop_o     (sv_drop_o),
       .tvalid_o   (tvalid_o),
       .tready_i   (tready_i),
       .tdata_o    (tdata_o)
   );
-
-  logic unused_sideband;
-  assign unused_sideband = ^{sb_i.read_gate, sb_i.loop, xd_word_i.sb.read_gate, xd_word_i.sb.loop};
 
   // ===========================================================================
   // Assertions
