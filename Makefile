@@ -15,12 +15,13 @@ TOP_F      := rtl/nrc_top.f
 # ------------------------------------------------------------------------------
 # Simulation benches
 # ------------------------------------------------------------------------------
-BENCHES       := tb_top tb_det tb_interp tb_model tb_channel
+BENCHES       := tb_top tb_det tb_interp tb_model tb_channel tb_servo
 tb_top_F      := dv/tb/tb.f
 tb_det_F      := dv/unit/det/tb.f
 tb_interp_F   := dv/unit/interp/tb.f
 tb_model_F    := dv/model/tb.f
 tb_channel_F  := dv/unit/channel/tb.f
+tb_servo_F    := dv/unit/servo/tb.f
 
 VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique \
                  -Wno-fatal -Wno-lint -Wno-style -Irtl/common \

@@ -188,6 +188,8 @@ class nrc_model;
 
   nrc_exp_beat_t    beats         [$];
 
+  nrc_ref_servo     servo;
+
   // ---------------------------------------------------------------------------
   // Optional traces, per bit and per word, in order
   // ---------------------------------------------------------------------------
@@ -296,6 +298,7 @@ class nrc_model;
     packets_bad = 0;
     trace_enable = 0;
     log_words = 0;
+    servo = new();
   endfunction
 
   static function logic [31:0] zone_step_reset(int z);
@@ -359,6 +362,7 @@ class nrc_model;
     int unsigned a = addr & 'hFFC;
     logic [31:0] mask = write_mask(a);
     logic [3:0] zone_before = regs[AddrCtrl][3:0];
+    if (nrc_ref_servo::owns(a)) servo.reg_write(a, data);
     if (mask == 0) return;
     regs[a] = data & mask;
     if (regs[AddrCtrl][3:0] != zone_before) freq_valid = 0;
@@ -370,6 +374,7 @@ class nrc_model;
   // once the pipeline has drained.
   function logic [31:0] reg_read(int unsigned addr);
     int unsigned a = addr & 'hFFC;
+    if (nrc_ref_servo::owns(a)) return servo.reg_read(a);
     if (write_mask(a) != 0) return regs[a];
     // verilog_format: off
     case (a)
@@ -536,6 +541,8 @@ class nrc_model;
       error = (sum <<< 7) - dc;
       dc = int'(nrc_sat(longint'(dc) + (error >>> regs[AddrDcCtrl][3:0]), 16));
     end
+
+    servo.step(w, samples_now, dc_back[1], servo_gate);
 
     // gain integrator and VGA code at this word's capture edge
     update_gain(w);

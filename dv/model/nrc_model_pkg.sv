@@ -155,6 +155,7 @@ package nrc_model_pkg;
   `include "nrc_ref_datapath.svh"
   `include "nrc_ref_det.svh"
   `include "nrc_ref_acq.svh"
+  `include "nrc_ref_servo.svh"
   `include "nrc_model.svh"
 
 endpackage
