@@ -38,8 +38,8 @@ module nrc_servo
   assign rise = sb_i.servo_gate && !gate_q;
   assign servo_rise_o = rise;
 
-  // The offset rests at its top value outside a wedge, which no window
-  // reaches, so a run of words past the last window cannot wrap onto one.
+  // The offset stops at its top value, which lies past every window, so a
+  // long wedge never wraps back onto a window.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_q   <= 1'b0;
@@ -173,9 +173,16 @@ module nrc_servo
   word_ctl_t                          ctl_d;
   word_ctl_t                          ctl_q;
 
-  assign period = (cfg_i.sv_bank.period < ServoPeriodWidth'(PeriodMin)) ? ServoPeriodWidth'(PeriodMin) :
-      (cfg_i.sv_bank.period > ServoPeriodWidth'(PeriodMax)) ? ServoPeriodWidth'(PeriodMax) :
-      cfg_i.sv_bank.period;
+  function automatic logic [ServoPeriodWidth-1:0] clamp_period(logic [ServoPeriodWidth-1:0] value);
+    if (value < ServoPeriodWidth'(PeriodMin)) begin
+      return ServoPeriodWidth'(PeriodMin);
+    end else if (value > ServoPeriodWidth'(PeriodMax)) begin
+      return ServoPeriodWidth'(PeriodMax);
+    end
+    return value;
+  endfunction
+
+  assign period = clamp_period(cfg_i.sv_bank.period);
 
   always_comb begin
     for (int s = 0; s < LaneSets; s++) begin
