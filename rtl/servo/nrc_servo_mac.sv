@@ -156,33 +156,43 @@ module nrc_servo_mac
   // ===========================================================================
   // Stage 4: window accumulators
   // ===========================================================================
+  acc_t     [LaneSets-1:0] acc_a_d;
+  acc_t     [LaneSets-1:0] acc_b_d;
   acc_t     [LaneSets-1:0] acc_a_q;
   acc_t     [LaneSets-1:0] acc_b_q;
-  end_tag_t                acc_tag_q;
+  acc_t                    final_a_q;
+  acc_t                    final_b_q;
+  end_tag_t                final_tag_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_a_q   <= '0;
-      acc_b_q   <= '0;
-      acc_tag_q <= '0;
-    end else begin
-      for (int s = 0; s < LaneSets; s++) begin
-        if (sum_start_q[s]) begin
-          acc_a_q[s] <= AccWidth'(word_sum_a_q[s]);
-          acc_b_q[s] <= AccWidth'(word_sum_b_q[s]);
-        end else begin
-          acc_a_q[s] <= acc_a_q[s] + AccWidth'(word_sum_a_q[s]);
-          acc_b_q[s] <= acc_b_q[s] + AccWidth'(word_sum_b_q[s]);
-        end
-      end
-      acc_tag_q <= sum_last_q;
+  always_comb begin
+    for (int s = 0; s < LaneSets; s++) begin
+      acc_a_d[s] = (sum_start_q[s] ? '0 : acc_a_q[s]) + AccWidth'(word_sum_a_q[s]);
+      acc_b_d[s] = (sum_start_q[s] ? '0 : acc_b_q[s]) + AccWidth'(word_sum_b_q[s]);
     end
   end
 
-  assign end_valid_o = acc_tag_q.info.valid;
-  assign end_tag_o   = acc_tag_q;
-  assign sum_a_o     = acc_a_q[acc_tag_q.info.lane_set];
-  assign sum_b_o     = acc_b_q[acc_tag_q.info.lane_set];
+  // The finished sums get registers of their own, so the CORDIC starts from
+  // a flop rather than from a choice between the two accumulators.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_a_q     <= '0;
+      acc_b_q     <= '0;
+      final_a_q   <= '0;
+      final_b_q   <= '0;
+      final_tag_q <= '0;
+    end else begin
+      acc_a_q     <= acc_a_d;
+      acc_b_q     <= acc_b_d;
+      final_a_q   <= acc_a_d[sum_last_q.info.lane_set];
+      final_b_q   <= acc_b_d[sum_last_q.info.lane_set];
+      final_tag_q <= sum_last_q;
+    end
+  end
+
+  assign end_valid_o = final_tag_q.info.valid;
+  assign end_tag_o   = final_tag_q;
+  assign sum_a_o     = final_a_q;
+  assign sum_b_o     = final_b_q;
 
   logic unused_period;
   assign unused_period = ^bank_i.period;

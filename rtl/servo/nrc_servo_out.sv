@@ -29,6 +29,8 @@ module nrc_servo_out
   localparam int unsigned QueueDepth = Depth - 1;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FillWidth = $clog2(Depth + 1);
+  // One window ends a word at most, so eight places cover a CORDIC of up to
+  // eight stages, which is also the most the latency budget allows.
   localparam int unsigned PendingDepth = 8;
   localparam int unsigned PendingCountWidth = $clog2(PendingDepth + 1);
 
@@ -47,6 +49,13 @@ module nrc_servo_out
     logic signed [PhaseOperandWidth-1:0] neg_phase;
   } pending_t;
 
+  // window on its way to the output
+  typedef struct packed {
+    servo_kind_e kind;
+    logic [1:0]  window;
+    wedge_t      wedge;
+  } result_info_t;
+
   localparam scaled_t PhaseMax = scaled_t'(2 ** (ServoValueWidth - 1) - 1);
   localparam scaled_t PhaseMin = scaled_t'(-(2 ** (ServoValueWidth - 1)));
   localparam scaled_t BurstMax = scaled_t'(2 ** ServoValueWidth - 1);
@@ -56,13 +65,6 @@ module nrc_servo_out
   function automatic cordic_in_t cordic_input(acc_t sum);
     return CordicInWidth'(sum >>> CordicShift);
   endfunction
-
-  // window on its way to the output
-  typedef struct packed {
-    servo_kind_e kind;
-    logic [1:0]  window;
-    wedge_t      wedge;
-  } result_info_t;
 
   // ===========================================================================
   // Burst magnitude
