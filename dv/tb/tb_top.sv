@@ -150,9 +150,19 @@ module tb_top;
   assert property (@(posedge clk) reset_applied && !tb_if.rst_n |-> tb_if.vga_code == 8'd128)
   else fail_test($sformatf("vga_code_o is %0d during reset", tb_if.vga_code));
 
-  ServoIdle_A :
-  assert property (@(posedge clk) disable iff (!reset_applied) !tb_if.servo_tvalid)
-  else fail_test("servo_tvalid_o is high");
+  ServoIdleInReset_A :
+  assert property (@(posedge clk) reset_applied && !tb_if.rst_n |-> !tb_if.servo_tvalid)
+  else fail_test("servo_tvalid_o high during reset");
+
+  ServoValidHeld_A :
+  assert property (@(posedge clk) disable iff (stream_off)
+      tb_if.servo_tvalid && !tb_if.servo_tready |=> tb_if.servo_tvalid)
+  else fail_test("servo TVALID dropped before TREADY");
+
+  ServoDataHeld_A :
+  assert property (@(posedge clk) disable iff (stream_off)
+      tb_if.servo_tvalid && !tb_if.servo_tready |=> $stable(tb_if.servo_tdata))
+  else fail_test("servo TDATA changed while TREADY was low");
 
   IrqIdle_A :
   assert property (@(posedge pclk) disable iff (!reset_applied) !tb_if.irq)
