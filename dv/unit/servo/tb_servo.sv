@@ -17,6 +17,7 @@ module tb_servo;
   // ===========================================================================
   logic          clk_i = 1'b0;
   logic          rst_ni = 1'b0;
+  sideband_t     sb = '0;
   xd_word_t      xd = '0;
   cfg_t          cfg = '0;
   logic          tready = 1'b1;
@@ -29,6 +30,7 @@ module tb_servo;
   nrc_servo u_servo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .sb_i        (sb),
       .xd_i        (xd),
       .cfg_i       (cfg),
       .servo_rise_o(servo_rise),
@@ -61,6 +63,9 @@ module tb_servo;
   longint        result_pulses = 0;
   longint        drop_pulses = 0;
 
+  // samples of the word whose sideband was driven last
+  int            next_samples    [8];
+
   // matching state
   int            matched = 0;
   int            skipped = 0;
@@ -89,8 +94,14 @@ module tb_servo;
   assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid |-> tdata.rsvd == '0)
   else fail("reserved bits 23:20 set");
 
+  // A flop whose reset is already low at time zero takes its reset value
+  // only at the first clock edge, so the check starts one edge in.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk_i) if (!rst_ni) reset_applied <= 1'b1;
+
   IdleInReset_A :
-  assert property (@(posedge clk_i) !rst_ni |-> !tvalid)
+  assert property (@(posedge clk_i) reset_applied && !rst_ni |-> !tvalid)
   else fail("TVALID high in reset");
 
   // ===========================================================================
@@ -279,18 +290,22 @@ module tb_servo;
     word = -1;
   endtask
 
-  // Word for the coming edge, driven at the falling edge before it
+  // Sideband of the word for the coming edge, driven at the falling edge
+  // before it. The DC-free samples of a word follow its sideband by one
+  // edge, as the front end hands them on.
   task automatic drive_word(bit gate, int samples[8]);
     int sample_copy[8];
     @(negedge clk_i);
     word++;
+    xd.sb = sb;
     foreach (samples[k]) begin
-      xd.sample[k] = xd_sample_t'(samples[k]);
+      xd.sample[k] = xd_sample_t'(next_samples[k]);
+      next_samples[k] = samples[k];
       sample_copy[k] = samples[k];
     end
-    xd.sb.servo_gate = gate;
-    xd.sb.read_gate = 1'($urandom);
-    xd.sb.loop = loop_state_e'($urandom % 3);
+    sb.servo_gate = gate;
+    sb.read_gate = 1'($urandom);
+    sb.loop = loop_state_e'($urandom % 3);
     case (ready_percent)
       100:     tready = !ready_held_low;
       0:       tready = 1'b0;
@@ -389,7 +404,8 @@ module tb_servo;
     drain_and_check(wedges);
   endtask
 
-  // Each window ends inside a word and the next begins in the same word.
+  // Each window ends inside a word after the one where the last ended, and
+  // the next begins in the same word.
   task automatic test_shared_word();
     for (int i = 0; i < 24; i++) begin
       int order[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
@@ -400,9 +416,9 @@ module tb_servo;
       order.shuffle();
       foreach (order[j]) begin
         int k = order[j];
-        int length = (k < 4) ? nrc_random::range(2, 16) : nrc_random::range(2, 120);
-        if ((position + length - 1) % 8 == 7) length++;
-        if (k < 4 && length > 16) length -= 2;
+        int shortest = 9 - position % 8;
+        int length = (k < 4) ? nrc_random::range(shortest, 16) : nrc_random::range(shortest, 120);
+        if ((position + length - 1) % 8 == 7) length += (k < 4 && length == 16) ? -1 : 1;
         drive_window(k, position, length);
         last = position + length - 1;
         position = last + 1;
@@ -448,7 +464,7 @@ module tb_servo;
       for (int k = 0; k < 8; k++) drive_window(k, 16 * k + nrc_random::range(0, 3), 10);
       restore_windows();
       idle_words(10);
-      results_before = model.results.size();
+      results_before = matched;
       ready_held_low = 1'b1;
       wedge(20);
       idle_words(40);
@@ -544,8 +560,8 @@ module tb_servo;
     idle_words(4);
 
     case (test_name)
-      "random_windows": test_random(60, 100);
-      "random_ready":   test_random(60, 60);
+      "random_windows": test_random(300, 100);
+      "random_ready":   test_random(60, 15);
       "shared_word":    test_shared_word();
       "latency":        test_latency();
       "fifo_full":      test_fifo_full();
