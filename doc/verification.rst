@@ -39,6 +39,10 @@ fails a test that hangs. The benches are listed in the following table.
      - ``nrc_interp`` and ``nrc_compactor``
      - Every interpolated sample against the model, dense words in order
        with none lost or repeated
+   * - ``tb_servo``
+     - ``nrc_servo``
+     - Every servo result against the model's servo estimator, order,
+       drops and DROPPED, latency, wedge numbers
    * - ``tb_channel``
      - Channel and AFE classes
      - Pulse peak, noise level, VGA delay, low-pass, sector format,
@@ -53,6 +57,19 @@ nonlinear transition shift of the timing-synchronization thesis, section
 5.3.7. The AFE model applies the VGA code four words late, an optional
 first-order low-pass, and 6-bit quantization. Equalizer taps for the tests
 are designed by ``dv/scripts/eq_taps.py`` and kept in ``dv/tests/cases``.
+
+Servo wedges are written in the sample domain with a Lorentzian pulse of PW50
+two samples. A clock mark is one positive pulse, placed up to half a sample
+from its window centre, and a burst alternates pulses of both signs every
+four samples (a period of eight). The mark weights are the slope of the unit
+pulse at the 16 taps, scaled so that the largest is 511, and K_PHASE is
+``2^33/(a·vᵀv)`` for the nominal amplitude of 20 LSB. The latency of a servo
+result is counted from the capture edge of the word that holds the window's
+last sample to the edge that accepts the beat. The unit bench drives the
+DC-free samples of a word one edge after its sideband and counts from the
+sideband. A bank swap written while the servo gate rises may go to either
+wedge only when the write was in flight at edge ``w_r + 1``, and the wedge
+must then use one bank for all its windows.
 
 Register writes in the top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
@@ -125,7 +142,25 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Acquisition statistics at the top and bottom rates
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
        issue)
-   * - BER against a floating-point reference, servo phase spread, bank swap
+   * - Servo windows in random order and length, neighbours sharing a word,
+       windows cut by the gate fall, EN low, random initial state
+     - ``tb_servo random_windows``, ``tb_servo shared_word``,
+       ``tb_servo gate_cut``, ``tb_servo enable_off``
+   * - Servo results within 16 words of their window end
+     - ``tb_servo latency``, ``tb_top servo_wedge``
+   * - Servo FIFO held full: drops, DROPPED, SV_DROPS and SV_CTRL.DROP
+     - ``tb_servo fifo_full``, ``tb_servo random_ready``,
+       ``tb_top servo_fifo_full``
+   * - Servo wedges of Lorentzian marks and bursts between sectors and in a
+       split sector, data loop unchanged over the wedge
+     - ``tb_top servo_wedge``
+   * - Servo phase spread against ``sqrt((N0/2)/vᵀv)``, linear range
+     - ``tb_top servo_spread`` (failing at the specified K_PHASE, known
+       issue), ``tb_top servo_linearity``
+   * - Bank swap requested around the servo-gate rise, bank writes while a
+       swap is pending
+     - ``tb_top bank_swap_race``
+   * - BER against a floating-point reference
      - *not yet built*
 
 Mutants

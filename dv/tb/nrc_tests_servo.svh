@@ -144,8 +144,9 @@ class nrc_servo_test extends nrc_loop_test;
   endtask
 
   static function string describe(logic [31:0] beat);
+    string kind = beat[18] ? "burst" : "mark";
     return $sformatf("wedge %0d %s %0d value 0x%04x dropped %0d", beat[31:24],
-                     beat[18] ? "burst" : "mark", beat[17:16], beat[15:0], beat[19]);
+                     kind, beat[17:16], beat[15:0], beat[19]);
   endfunction
 
   function void match_beats();
@@ -272,6 +273,7 @@ endclass
 class nrc_test_servo_wedge extends nrc_servo_test;
 
   real mark_error_max;
+  real offset;
 
   // Four marks at random sub-sample delays and four bursts at random
   // offsets, with windows in random order along the wedge
@@ -329,7 +331,6 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     logic      [31:0] earlier[3];
     logic      [31:0] later  [3];
     nrc_load_t        load;
-    real              offset;
 
     setup_loops();
     setup_servo();
@@ -365,11 +366,45 @@ class nrc_test_servo_wedge extends nrc_servo_test;
       run_sector(plan, {what, ", sector after the wedges"}, load);
     end
 
+    split_with_wedge();
     finish_servo();
     check_servo_register(AddrSvCtrl, "SV_CTRL");
     check_servo_register(AddrSvDrops, "SV_DROPS");
     $display("servo: %0d results, worst latency %0d words, worst mark error %.3f sample",
              matched, latency_max, mark_error_max);
+  endtask
+
+  // A split sector whose wedge holds data-rate bits under all eight windows.
+  // The results follow the model exactly, and the sector resumes after the
+  // wedge with the loop that flywheeled through it.
+  task split_with_wedge();
+    nrc_sector_plan plan;
+    int             first;
+    int             position = 16;
+    for (int k = 0; k < 8; k++) begin
+      int length = (k < 4) ? MarkTaps : 8 * nrc_random::range(2, 6);
+      write_window(k, position, length);
+      position += length + nrc_random::range(1, 12);
+    end
+
+    data_channel();
+    sector_bits = 2048;
+    split_bits  = nrc_random::range(256, 1792);
+    program_sync();
+    env.scoreboard.latency_exempt_beat = int'((split_bits - 1) / 8);
+    first = env.model.servo.results.size();
+    plan = loop_plan(ExpectGood, offset, random_offset(8.0));
+    plan.resync_offset = random_offset(8.0);
+    plan.writer = new_writer(split_bits);
+    plan.resync = new_writer(sector_bits - split_bits);
+    schedule_split(plan, position / 8 + 12);
+    finish_plans();
+    env.scoreboard.latency_exempt_beat = -1;
+    split_bits = 0;
+    program_sync();
+    if (env.model.servo.results.size() != first + 8)
+      fail_test($sformatf("split sector: the model gives %0d results in the wedge",
+                          env.model.servo.results.size() - first));
   endtask
 
 endclass
@@ -537,17 +572,17 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
 
   virtual task body();
     int unsigned scales[2];
-    int          swapped_at[$];
-    int          kept_at[$];
+    int          swapped = 0;
+    int          kept = 0;
 
     setup_loops();
     setup_servo();
     compare_on = 1'b0;
     servo_channel(40.0, 1'b1);
 
-    // bank 0 active with the nominal scale, the other bank at twice it
+    // The banks hold opposite weights, so that a mark tells them apart.
     activate_bank(1, phase_k, burst_k);
-    write_bank(1, 2 * phase_k, burst_k);
+    write_bank(-1, phase_k, burst_k);
     pending_writes();
     for (int k = 0; k < 8; k++) write_window(k, (k < 4) ? 32 * k + 8 : 0, (k < 4) ? MarkTaps : 0);
     void'(add_wedge(4));
@@ -555,8 +590,11 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
     check_servo_register(AddrSvCtrl, "SV_CTRL after the pending swap");
     servo_write(AddrSvWeight, 32'(weights[0]) & 32'h3FF);
 
-    // the write starts from 12 words before to 6 words after the rise
-    for (int offset = -12; offset <= 6; offset++) begin
+    // The write starts from 12 words before to 6 words after the rise, twice
+    // at each offset with a random delay inside the word, because pclk_i
+    // moves the edge where the write lands in steps of about three words.
+    for (int pass = 0; pass < 38; pass++) begin
+      int          offset = pass / 2 - 12;
       longint      rise;
       longint      write_start;
       longint      write_end;
@@ -574,6 +612,7 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
       for (int k = 0; k < 4; k++) place_mark(rise, 32 * k + 8, 0.4 * (2.0 * nrc_random::uniform() - 1.0));
 
       while (env.word < rise + offset - 1) env.wait_words(1);
+      #($urandom_range(0, 2400) * 1ps);
       write_start = env.word;
       env.apb.write(12'(AddrSvCtrl), ctrl_value(1'b1), err);
       write_end = env.word;
@@ -596,17 +635,19 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
 
       // The write lands at an edge from write_start to write_end - 1. A wedge
       // that kept the old bank leaves the request pending for the next one.
+      $display("bank swap: write from w_r %0d to w_r %0d, %s bank", write_start - rise,
+               write_end - rise, took_new ? "new" : "old");
       if (took_new) begin
         if (write_start > rise + 1)
           fail_test($sformatf("offset %0d: a request started after edge w_r + 1 swapped", offset));
         env.model.servo.active = 1 - active_before;
         env.model.servo.swap_pending = 0;
-        swapped_at.push_back(offset);
+        swapped++;
       end else begin
         if (write_end <= rise + 2)
           fail_test($sformatf("offset %0d: a request pending at edge w_r + 1 did not swap", offset));
         env.model.servo.swap_pending = 1;
-        kept_at.push_back(offset);
+        kept++;
       end
       env.reg_read(AddrSvCtrl, control);
       if (control !== env.model.servo.reg_read(AddrSvCtrl))
@@ -620,9 +661,8 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
         check_servo_register(AddrSvCtrl, "SV_CTRL after the pending request was taken");
       end
     end
-    $display("bank swap: taken by the wedge at write offsets %p, by the next at %p", swapped_at,
-             kept_at);
-    if (swapped_at.size() == 0 || kept_at.size() == 0)
+    $display("bank swap: %0d requests taken by their wedge, %0d by the next", swapped, kept);
+    if (swapped == 0 || kept == 0)
       fail_test("the sweep did not cross the latching edge");
   endtask
 

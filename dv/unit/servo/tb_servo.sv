@@ -126,8 +126,9 @@ module tb_servo;
   // Matching against the model
   // ===========================================================================
   function automatic string describe(logic [31:0] beat);
+    string kind = beat[18] ? "burst" : "mark";
     return $sformatf("wedge %0d %s %0d value 0x%04x dropped %0d", beat[31:24],
-                     beat[18] ? "burst" : "mark", beat[17:16], beat[15:0], beat[19]);
+                     kind, beat[17:16], beat[15:0], beat[19]);
   endfunction
 
   // A beat may skip expected results only for drops the unit has reported.
