@@ -389,6 +389,9 @@ module nrc_top
   // ===========================================================================
   always_comb begin
     status             = '0;
+    status.servo_rise  = servo_rise;
+    status.sv_result   = servo_result;
+    status.sv_drop     = servo_drop;
     status.attempt     = attempt;
     status.packet      = packet;
     status.hold        = hold;
@@ -402,9 +405,6 @@ module nrc_top
     status.freq        = loop_freq;
     status.load_phase  = load_phase;
     status.load_mag    = load_mag;
-    status.servo_rise  = servo_rise;
-    status.sv_result   = servo_result;
-    status.sv_drop     = servo_drop;
   end
 
   // ===========================================================================
