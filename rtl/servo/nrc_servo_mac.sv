@@ -126,16 +126,24 @@ module nrc_servo_mac
   logic        [LaneSets-1:0] sum_start_q;
   end_tag_t                   sum_last_q;
 
+  // three adder levels of a balanced tree over the lanes of each set
   always_comb begin
     for (int s = 0; s < LaneSets; s++) begin
-      word_sum_a_d[s] = '0;
-      word_sum_b_d[s] = '0;
+      word_sum_a_t [Lanes-1:0] tree_a;
+      word_sum_b_t [Lanes-1:0] tree_b;
+
       for (int k = 0; k < Lanes; k++) begin
-        if (product_tag_q.lanes[s][k]) begin
-          word_sum_a_d[s] += WordSumAWidth'(product_a_q[k]);
-          word_sum_b_d[s] += WordSumBWidth'(product_b_q[k]);
+        tree_a[k] = product_tag_q.lanes[s][k] ? WordSumAWidth'(product_a_q[k]) : '0;
+        tree_b[k] = product_tag_q.lanes[s][k] ? WordSumBWidth'(product_b_q[k]) : '0;
+      end
+      for (int width = Lanes / 2; width >= 1; width /= 2) begin
+        for (int k = 0; k < width; k++) begin
+          tree_a[k] = tree_a[2*k] + tree_a[2*k+1];
+          tree_b[k] = tree_b[2*k] + tree_b[2*k+1];
         end
       end
+      word_sum_a_d[s] = tree_a[0];
+      word_sum_b_d[s] = tree_b[0];
     end
   end
 
