@@ -368,10 +368,37 @@ module nrc_top
   );
 
   // ===========================================================================
+  // Servo estimator
+  // ===========================================================================
+  logic          servo_rise;
+  logic          servo_result;
+  logic          servo_drop;
+  servo_result_t servo_tdata;
+
+  nrc_servo u_servo (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .sb_i        (adc_word.sb),
+      .xd_i        (xd_word),
+      .cfg_i       (cfg),
+      .servo_rise_o(servo_rise),
+      .sv_result_o (servo_result),
+      .sv_drop_o   (servo_drop),
+      .tvalid_o    (servo_tvalid_o),
+      .tready_i    (servo_tready_i),
+      .tdata_o     (servo_tdata)
+  );
+
+  assign servo_tdata_o = servo_tdata;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
   always_comb begin
     status             = '0;
+    status.servo_rise  = servo_rise;
+    status.sv_result   = servo_result;
+    status.sv_drop     = servo_drop;
     status.attempt     = attempt;
     status.packet      = packet;
     status.hold        = hold;
@@ -389,11 +416,9 @@ module nrc_top
   end
 
   // ===========================================================================
-  // Units not yet built: servo stream and interrupt held idle
+  // Interrupt, not yet built
   // ===========================================================================
-  assign servo_tvalid_o = 1'b0;
-  assign servo_tdata_o  = '0;
-  assign irq_o          = 1'b0;
+  assign irq_o = 1'b0;
 
   `NRC_ASSERT(EventQueueNoOverflow_A, !(event_push && event_full))
   `NRC_ASSERT(OneGainSource_A, !(loop_gain_valid && tone_gain_valid))
