@@ -637,6 +637,8 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_overflow_first_packet  overflow_first_packet;
   nrc_test_read_gate_sweep        read_gate_sweep;
   nrc_test_end_alignment_train    end_alignment_train;
+  nrc_test_floor_preset           floor_preset;
+  nrc_test_track_jitter           track_jitter;
   case (name)
     "regs_basic": begin
       regs_basic = new();
@@ -745,6 +747,14 @@ function automatic nrc_test_base create_test(string name);
     "end_alignment_train": begin
       end_alignment_train = new();
       return end_alignment_train;
+    end
+    "floor_preset": begin
+      floor_preset = new();
+      return floor_preset;
+    end
+    "track_jitter": begin
+      track_jitter = new();
+      return track_jitter;
     end
     default: return null;
   endcase

@@ -11,8 +11,12 @@
 // acq_stats, which measure how well the loops perform there.
 class nrc_loop_test extends nrc_test_base;
 
-  real snr_db       = 30.0;
-  int  settle_words = 16;
+  real snr_db          = 30.0;
+  int  settle_words    = 16;
+
+  // run_sector explains and counts a failed sector instead of stopping
+  bit  tolerate_errors = 1'b0;
+  int  sectors_failed  = 0;
 
   // PR4 taps, closed loops and every zone entry, at the SNR of +snr (the
   // design SNR of the taps unless a test sets another). The mark may carry
@@ -163,6 +167,148 @@ class nrc_loop_test extends nrc_test_base;
   endfunction
 
   // ===========================================================================
+  // Failed attempts
+  // ===========================================================================
+  // Phase error of every bit from the load word to last_word, against the
+  // written bit that the first bit of the load word samples plus the bit
+  // count. An error past half a bit is a slip.
+  function void phase_track(nrc_sector_plan plan, nrc_load_t load, longint last_word,
+                            output int first_written, output real errors[$]);
+    longint first_bit;
+    real    instants [$];
+    errors = {};
+    first_written = 0;
+    instants_of(load.word, last_word, first_bit, instants);
+    if (instants.size() == 0) return;
+    first_written = int'($floor(written_cell(plan, instants[0]) + 0.5));
+    foreach (instants[i]) errors.push_back(written_cell(plan, instants[i]) - (first_written + i));
+  endfunction
+
+  // Shift of the delivered data against the written data with the fewest
+  // errors, for a mark taken at the wrong place
+  function int best_shift(nrc_packet packet, nrc_sector_plan plan, output int errors);
+    int shift = 0;
+    errors = -1;
+    for (int s = -4; s <= 4; s++) begin
+      int count = 0;
+      int compared = 0;
+      foreach (packet.data[k]) begin
+        if (k + s < 0 || k + s >= plan.data.size()) continue;
+        count += packet.data[k] != plan.data[k+s];
+        compared++;
+      end
+      if (compared > 0 && (errors < 0 || count < errors)) begin
+        errors = count;
+        shift  = s;
+      end
+    end
+    return shift;
+  endfunction
+
+  // Per word from the load on: state, mean phase error, step error and the
+  // phase-detector sum
+  function void trace_words(nrc_sector_plan plan, nrc_load_t load, int first_written,
+                            const ref real errors[$]);
+    int index = 0;
+    foreach (env.model.word_log[i]) begin
+      nrc_word_obs_t entry = env.model.word_log[i];
+      real           sum = 0.0;
+      real           step;
+      if (entry.word < load.word || entry.word > plan.gate_end) continue;
+      for (int k = 0; k < entry.count && index < errors.size(); k++) sum += errors[index++];
+      step = real'(entry.step) / real'(1 << StepFrac);
+      $display("TRACE word %0d state %0d data bit %0d phase %.3f step %.4f %% freq %0d M %0d",
+               entry.word - load.word, entry.state,
+               first_written + index - entry.count - int'(plan.writer.data_start),
+               entry.count > 0 ? sum / entry.count : 0.0,
+               100.0 * (step - plan.samples_per_bit) / plan.samples_per_bit, entry.freq,
+               entry.phase_sum);
+    end
+  endfunction
+
+  // One line per failed attempt: the load, the worst phase error after it,
+  // any slip, the mark and the errors, with the phase at the first error.
+  // With the PR4 taps at 26 dB a static phase error of 0.05 bit already
+  // gives bit errors (floor_preset +phase_offset), so an error at more than
+  // 0.08 bit is put down to the phase.
+  function bit explain_attempt(nrc_sector_plan plan, nrc_packet packet, string what,
+                               bit failed = 1'b0);
+    nrc_load_t found       [$];
+    real       errors      [$];
+    int        first_written;
+    int        data_start = plan.writer.data_start;
+    int        data_end = data_start + plan.data.size();
+    int        wrong = 0;
+    int        first_wrong = -1;
+    int        shift;
+    int        shifted_errors;
+    real       worst = 0.0;
+    int        worst_bit = 0;
+    int        slip_bit = 0;
+    bit        slipped = 1'b0;
+    real       at_error = 0.0;
+    real       load_bit;
+    real       phase_error;
+    real       frequency_error;
+    string     line;
+    string     verdict;
+
+    foreach (plan.data[k]) begin
+      bit bad_bit = k >= packet.data.size() || packet.data[k] != plan.data[k];
+      if (bad_bit && first_wrong < 0) first_wrong = k;
+      wrong += bad_bit;
+    end
+    if (!failed && !packet.bad && packet.data.size() == plan.data.size() && wrong == 0) return 1'b0;
+
+    line = $sformatf("EXPLAIN %s, offset %.3f %%, gate %.2f bits", what,
+                     100.0 * plan.frequency_offset, plan.gate_offset);
+    loads_of(plan, found);
+    if (found.size() != 1) begin
+      $display("%s: %0d loads", line, found.size());
+      return 1'b1;
+    end
+
+    // phase from the load to the last data bit
+    load_errors(plan, found[0], load_bit, phase_error, frequency_error);
+    phase_track(plan, found[0], plan.gate_end, first_written, errors);
+    foreach (errors[i]) begin
+      int written = first_written + i;
+      if (written >= data_end) break;
+      if (magnitude(errors[i]) > worst) begin
+        worst     = errors[i] < 0.0 ? -errors[i] : errors[i];
+        worst_bit = written - data_start;
+      end
+      if (!slipped && magnitude(errors[i]) > 0.5) begin
+        slipped  = 1'b1;
+        slip_bit = written - data_start;
+      end
+      if (first_wrong >= 0 && written == data_start + first_wrong) at_error = errors[i];
+    end
+    shift = best_shift(packet, plan, shifted_errors);
+
+    line = {line, $sformatf(", load at preamble bit %.1f", load_bit)};
+    line = {line, $sformatf(", phase %.3f bit, step %.4f %%", phase_error, 100.0 * frequency_error)};
+    line = {line, $sformatf(", worst phase %.3f bit at data bit %0d", worst, worst_bit)};
+    line = {line, slipped ? $sformatf(", slip at data bit %0d", slip_bit) : ", no slip"};
+    if (packet.bad) line = {line, $sformatf(", packet %s", cause_name(packet.cause))};
+    else if (shift != 0) line = {line, $sformatf(", mark %0d bits off", shift)};
+    else line = {line, ", mark found"};
+    line = {line, $sformatf(", %0d bit errors", wrong)};
+    if (first_wrong >= 0)
+      line = {line, $sformatf(" from data bit %0d at phase %.3f bit", first_wrong, at_error)};
+
+    if (packet.bad && packet.cause == 2 && slipped) verdict = "slip before the mark";
+    else if (packet.bad) verdict = "bad packet";
+    else if (shift != 0) verdict = "mark taken at the wrong bit";
+    else if (slipped) verdict = "phase slip";
+    else if (magnitude(at_error) > 0.08) verdict = "phase excursion";
+    else verdict = "noise error at a small phase error";
+    $display("%s: %s", line, verdict);
+    if ($test$plusargs("trace_phase")) trace_words(plan, found[0], first_written, errors);
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
   // Registers after a sector
   // ===========================================================================
   task check_with_model(int unsigned addr, string what);
@@ -206,7 +352,10 @@ class nrc_loop_test extends nrc_test_base;
     string     report;
 
     held = env.expected_freq_valid() && !preset_on_read;
+    if (tolerate_errors) plan.expect_kind = ExpectAny;
     schedule(plan);
+    env.wait_packets(plans.size());
+    sectors_failed += explain_attempt(plan, env.scoreboard.packets[$], what);
     finish_plans();
     loads_of(plan, found);
     if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
@@ -214,7 +363,9 @@ class nrc_loop_test extends nrc_test_base;
     if (load.held != held)
       fail_test($sformatf("%s: load held %0d, expected %0d", what, load.held, held));
     load_errors(plan, load, load_bit, phase_error, frequency_error);
-    worst  = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
+    if (tolerate_errors)
+      void'(follows_written(plan, load, plan.gate_end, plan.writer.nrz.size(), worst, report));
+    else worst = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
     report = $sformatf("%s: load at preamble bit %.1f", what, load_bit);
     report = {report, $sformatf(", phase error %.3f bit", phase_error)};
     report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
@@ -239,6 +390,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
     nrc_load_t load;
 
     void'($value$plusargs("sectors=%d", sectors));
+    tolerate_errors = $test$plusargs("keep_going");
     snr_db = 26.0;
     setup_loops();
     env.scoreboard.check_latency = 1'b1;
@@ -266,6 +418,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
     end
     $display("uc1_random: %0d sectors at %.1f dB", sectors, snr_db);
     report_latency();
+    if (sectors_failed > 0) fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
   endtask
 
 endclass
@@ -887,6 +1040,7 @@ class nrc_test_acq_stats extends nrc_loop_test;
       end else begin
         failed = 1'b1;
       end
+      if (failed) void'(explain_attempt(plan, packet, $sformatf("zone %0d, %.1f dB", z, snr), 1'b1));
       failures += failed;
       env.model.word_log.delete();
     end
