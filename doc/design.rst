@@ -130,3 +130,206 @@ register file in one cycle (``reg_req_o`` pulse, ``reg_rdata_i`` and
 response held stable. The core-in-reset flag is set asynchronously by
 ``rst_ni``, synchronized into ``pclk_i`` and acted on only after
 synchronization.
+
+Loop gains
+==========
+
+Each zone has its own acquisition and tracking gains, because the
+phase-detector gain per word and the loop delay in bits both grow with the
+number of bits per word. The gains were derived with
+``dv/scripts/loop_gains.py`` from a per-word model of the second-order loop of
+the specification, with its nine words of delay and the Mueller-Muller
+detector gain and S-curve measured through the bit-exact interpolator and the
+PR4 equalizer at 26 dB.
+
+The acquisition set gives the widest pull-in with a phase margin of at least
+20 degrees. The pull-in is the largest frequency error left by the load, with
+the phase error that its extrapolation over 60 bits adds, from which the loop
+returns without a slip. The tracking set is the narrowest loop with a margin
+of at least 45 degrees that keeps that pull-in when it takes over after
+``ACQ_BITS`` = 256 bits. Register words, noise bandwidth (one-sided, as a
+fraction of the bit rate), damping and phase margin are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 13 13 9 8 8 9 8 8 9
+
+   * - Zone
+     - ZONE_ACQ
+     - ZONE_TRK
+     - Acq. bandwidth
+     - Acq. damping
+     - Acq. margin (deg)
+     - Trk. bandwidth
+     - Trk. damping
+     - Trk. margin (deg)
+     - Pull-in (%)
+   * - 0
+     - ``0x00FF00FD``
+     - ``0x00E001FD``
+     - 0.00627
+     - 1.87
+     - 57.0
+     - 0.00283
+     - 1.00
+     - 61.5
+     - 0.106
+   * - 1
+     - ``0x00FF00FF``
+     - ``0x00D900AA``
+     - 0.00648
+     - 1.94
+     - 55.4
+     - 0.00376
+     - 1.40
+     - 62.2
+     - 0.125
+   * - 2
+     - ``0x00FF00FF``
+     - ``0x00FF01FF``
+     - 0.00835
+     - 2.13
+     - 49.7
+     - 0.00341
+     - 1.06
+     - 58.9
+     - 0.137
+   * - 3
+     - ``0x00FF00F4``
+     - ``0x00FF00A3``
+     - 0.01059
+     - 2.25
+     - 43.9
+     - 0.00552
+     - 1.50
+     - 54.7
+     - 0.150
+   * - 4
+     - ``0x00FF00FF``
+     - ``0x00FE01CC``
+     - 0.01430
+     - 2.49
+     - 36.9
+     - 0.00360
+     - 1.00
+     - 55.5
+     - 0.150
+   * - 5
+     - ``0x00FF00FF``
+     - ``0x00EF01FF``
+     - 0.02142
+     - 2.71
+     - 28.1
+     - 0.00543
+     - 1.40
+     - 52.6
+     - 0.169
+   * - 6
+     - ``0x00FF00F2``
+     - ``0x00F301F2``
+     - 0.02598
+     - 2.73
+     - 23.9
+     - 0.00583
+     - 1.40
+     - 50.4
+     - 0.169
+   * - 7
+     - ``0x00FF00DA``
+     - ``0x00FF01AE``
+     - 0.02502
+     - 2.59
+     - 23.8
+     - 0.00436
+     - 1.03
+     - 51.0
+     - 0.169
+   * - 8
+     - ``0x00FF00C4``
+     - ``0x00FF0183``
+     - 0.02425
+     - 2.46
+     - 23.5
+     - 0.00369
+     - 0.82
+     - 48.2
+     - 0.169
+   * - 9
+     - ``0x00FF00AD``
+     - ``0x00D9018A``
+     - 0.02399
+     - 2.32
+     - 22.9
+     - 0.00411
+     - 1.00
+     - 50.0
+     - 0.169
+   * - 10
+     - ``0x00FF009E``
+     - ``0x00C702FD``
+     - 0.02306
+     - 2.21
+     - 22.9
+     - 0.00395
+     - 1.00
+     - 50.0
+     - 0.169
+   * - 11
+     - ``0x00FF008C``
+     - ``0x00B002E0``
+     - 0.02235
+     - 2.08
+     - 22.6
+     - 0.00379
+     - 1.00
+     - 50.1
+     - 0.169
+   * - 12
+     - ``0x00FF0082``
+     - ``0x00A402D0``
+     - 0.02210
+     - 2.00
+     - 22.1
+     - 0.00367
+     - 1.00
+     - 50.0
+     - 0.169
+   * - 13
+     - ``0x00FF01EB``
+     - ``0x009402BC``
+     - 0.02175
+     - 1.91
+     - 21.8
+     - 0.00354
+     - 1.00
+     - 50.0
+     - 0.169
+   * - 14
+     - ``0x00FF01DF``
+     - ``0x01E002DF``
+     - 0.02117
+     - 1.86
+     - 21.6
+     - 0.00426
+     - 1.40
+     - 50.5
+     - 0.169
+   * - 15
+     - ``0x00FF01CB``
+     - ``0x01FE02A2``
+     - 0.02084
+     - 1.77
+     - 21.2
+     - 0.00329
+     - 1.00
+     - 50.2
+     - 0.169
+
+The integral gain of the acquisition set is at its largest code (KI 255, EI 0)
+in every zone, and the proportional gain is close to its largest code in zones
+0 to 6. A load that leaves 0.1 % of frequency error still gives a peak phase
+error between 0.10 and 0.14 bit, because the loop cannot act for nine words,
+and no gains with a usable margin bring it much below 0.1 bit. A PR4 read at
+26 dB makes bit errors from a static phase error of 0.05 bit, so the preamble
+load must leave well under 0.1 % of frequency error.

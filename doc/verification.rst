@@ -125,6 +125,12 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Acquisition statistics at the top and bottom rates
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
        issue)
+   * - Detection floor with the preset phase at 26 dB
+     - ``tb_top floor_preset`` (PR4 taps failing, known issue; EPR4 taps
+       with ``+case=eq_epr4_d20.txt``)
+   * - Timing jitter in Track of 5 % of a bit rms or less, at 26 and 20 dB
+     - ``tb_top track_jitter`` (prints ``JITTER`` lines; failing at 20 dB,
+       known issue)
    * - BER against a floating-point reference, servo phase spread, bank swap
      - *not yet built*
 

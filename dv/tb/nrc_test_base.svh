@@ -129,28 +129,29 @@ class nrc_test_base;
   // Acquisition settings per zone
   // ===========================================================================
   // Each row is {WIN32, WIN_COUNT, acquisition KP, EP, KI, EI, tracking KP,
-  // EP, KI, EI}. They were the best of a grid run on the reference model at
-  // 26 dB with offsets of 0 and +-0.4 %, among the windows whose load still
-  // lands ahead of the mark when the gate rises 8 bits into the preamble. KI
-  // is at its cap (255 with EI at 0) in every zone.
+  // EP, KI, EI}. The windows were the best of a grid run on the reference
+  // model at 26 dB among those whose load still lands ahead of the mark when
+  // the gate rises 8 bits into the preamble. The gains are the output of
+  // dv/scripts/loop_gains.py for the PR4 taps at 26 dB. KI of the
+  // acquisition set is at its largest code (255 with EI 0) in every zone.
   // verilog_format: off
   int unsigned zone_table[Zones][10] = '{
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 3,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0}
+    '{1, 4,   253, 0, 255, 0,   253, 1, 224, 0},
+    '{1, 4,   255, 0, 255, 0,   170, 0, 217, 0},
+    '{1, 4,   255, 0, 255, 0,   255, 1, 255, 0},
+    '{1, 3,   244, 0, 255, 0,   163, 0, 255, 0},
+    '{1, 3,   255, 0, 255, 0,   204, 1, 254, 0},
+    '{1, 3,   255, 0, 255, 0,   255, 1, 239, 0},
+    '{1, 3,   242, 0, 255, 0,   242, 1, 243, 0},
+    '{0, 5,   218, 0, 255, 0,   174, 1, 255, 0},
+    '{0, 5,   196, 0, 255, 0,   131, 1, 255, 0},
+    '{0, 4,   173, 0, 255, 0,   138, 1, 217, 0},
+    '{0, 4,   158, 0, 255, 0,   253, 2, 199, 0},
+    '{0, 4,   140, 0, 255, 0,   224, 2, 176, 0},
+    '{0, 3,   130, 0, 255, 0,   208, 2, 164, 0},
+    '{0, 3,   235, 1, 255, 0,   188, 2, 148, 0},
+    '{0, 3,   223, 1, 255, 0,   223, 2, 224, 1},
+    '{0, 3,   203, 1, 255, 0,   162, 2, 254, 1}
   };
   // verilog_format: on
 
@@ -279,6 +280,8 @@ class nrc_test_base;
   // the expected preamble magnitude. The threshold keeps a window that is
   // partly before the preamble out of the fit.
   function void loop_zone_setup();
+    string path;
+    if ($value$plusargs("zone_gains=%s", path)) read_zone_gains(path);
     foreach (zone_setup[z]) begin
       int window;
       zone_setup[z].win32       = zone_table[z][0] != 0;
@@ -295,6 +298,39 @@ class nrc_test_base;
       zone_setup[z].tone_target = int'(preamble_magnitude(window));
       zone_setup[z].pre_thresh  = int'(threshold_fraction * preamble_magnitude(window));
     end
+  endfunction
+
+  // Gains from a file of lines "zone KP EP KI EI KP EP KI EI", acquisition
+  // then tracking, in place of the table
+  function void read_zone_gains(string path);
+    int    file = $fopen(path, "r");
+    int    rows = 0;
+    string line;
+    if (file == 0) fail_test($sformatf("cannot open %s", path));
+    forever begin
+      int          z;
+      int unsigned gains[8];
+      if ($fgets(line, file) == 0) break;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line,
+              "%d %d %d %d %d %d %d %d %d",
+              z,
+              gains[0],
+              gains[1],
+              gains[2],
+              gains[3],
+              gains[4],
+              gains[5],
+              gains[6],
+              gains[7]
+          ) != 9 || z < 0 || z >= Zones)
+        continue;
+      for (int i = 0; i < 8; i++) zone_table[z][2+i] = gains[i];
+      rows++;
+    end
+    $fclose(file);
+    if (rows != Zones) fail_test($sformatf("%s: %0d zone rows", path, rows));
   endfunction
 
   function logic [31:0] zone_cfg_word(int z);

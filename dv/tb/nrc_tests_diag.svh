@@ -51,9 +51,16 @@ class nrc_test_floor_preset extends nrc_test_base;
       packet = env.scoreboard.packets[$];
       wrong  = packet_errors(packet, plan, first_error);
       if (wrong > 0)
-        $display("floor_preset: zone %0d, gate %.2f bits, %0d errors from data bit %0d, %s", z,
-                 plan.gate_offset, wrong, first_error,
-                 packet.bad ? cause_name(packet.cause) : "good");
+        $display(
+            "floor_preset: zone %0d, gate %.2f bits, %0d errors from data bit %0d, %s",
+            z,
+            plan.gate_offset,
+            wrong,
+            first_error,
+            packet.bad ? cause_name(
+                packet.cause
+            ) : "good"
+        );
       bits += plan.data.size();
       bits_checked += plan.data.size();
       errors += wrong;
@@ -61,9 +68,9 @@ class nrc_test_floor_preset extends nrc_test_base;
   endtask
 
   virtual task body();
-    int     zones   [3] = '{0, Zones / 2 - 1, Zones - 1};
-    longint bits    [3];
-    int     errors  [3];
+    int     zones     [3] = '{0, Zones / 2 - 1, Zones - 1};
+    longint bits      [3];
+    int     errors    [3];
     int     total = 0;
 
     void'($value$plusargs("snr=%f", snr_db));
@@ -85,7 +92,8 @@ class nrc_test_floor_preset extends nrc_test_base;
       total += errors[i];
     end
     report_latency();
-    if (total > 0) fail_test($sformatf("%0d bit errors with the preset phase at %.1f dB", total, snr_db));
+    if (total > 0)
+      fail_test($sformatf("%0d bit errors with the preset phase at %.1f dB", total, snr_db));
   endtask
 
 endclass
@@ -95,19 +103,23 @@ endclass
 // =============================================================================
 class nrc_test_track_jitter extends nrc_loop_test;
 
-  int  sectors   = 2;
-  real limit     = 0.05;
+  int  sectors = 2;
+  real limit   = 0.05;
 
   // Phase errors of the bits that Track words sampled over the written part
-  // of the sector, appended to errors. Returns the number of slips, bits
-  // more than half a bit away from the cell counted from the load.
-  function int track_errors(nrc_sector_plan plan, ref real errors[$]);
-    nrc_load_t found     [$];
-    real       phases    [$];
+  // of the sector, appended to errors. The cells are counted from the first
+  // bit in Track, so that a slip in acquisition is reported apart
+  // (acquire_slip) and does not count as jitter. Returns the number of bits
+  // more than half a bit away from their cell.
+  function int track_errors(nrc_sector_plan plan, ref real errors[$], output bit acquire_slip);
+    nrc_load_t found                                [$];
+    real       phases                               [$];
     int        first_written;
     int        index = 0;
     int        slips = 0;
     int        written_end = plan.writer.nrz.size();
+    bit        in_track = 1'b0;
+    real       shift = 0.0;
 
     loads_of(plan, found);
     if (found.size() != 1) fail_test($sformatf("%0d loads in the sector", found.size()));
@@ -117,10 +129,15 @@ class nrc_test_track_jitter extends nrc_loop_test;
       if (entry.word < found[0].word || entry.word > plan.gate_end) continue;
       for (int k = 0; k < entry.count && index < phases.size(); k++, index++) begin
         if (entry.state != nrc_acq_state_track() || first_written + index >= written_end) continue;
-        errors.push_back(phases[index]);
-        slips += magnitude(phases[index]) > 0.5;
+        if (!in_track) begin
+          in_track = 1'b1;
+          shift = $floor(phases[index] + 0.5);
+        end
+        errors.push_back(phases[index] - shift);
+        slips += magnitude(phases[index] - shift) > 0.5;
       end
     end
+    acquire_slip = shift != 0.0;
     return slips;
   endfunction
 
@@ -130,8 +147,9 @@ class nrc_test_track_jitter extends nrc_loop_test;
     real square = 0.0;
     real mean;
     real worst = 0.0;
-    int  slips = 0;
-    int  bit_errors = 0;
+    int slips = 0;
+    int acquire_slips = 0;
+    int bit_errors = 0;
 
     env.wait_quiet();
     env.source.channel.snr_db = snr;
@@ -139,12 +157,15 @@ class nrc_test_track_jitter extends nrc_loop_test;
     repeat (sectors) begin
       nrc_sector_plan plan = loop_plan(ExpectAny, random_offset(0.004), random_offset(8.0));
       nrc_packet      packet;
+      bit             acquire_slip;
       plan.writer = new_writer(sector_bits);
       schedule(plan);
       finish_plans();
       packet = env.scoreboard.packets[$];
-      foreach (plan.data[k]) bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
-      slips += track_errors(plan, errors);
+      foreach (plan.data[k])
+      bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
+      slips += track_errors(plan, errors, acquire_slip);
+      acquire_slips += acquire_slip;
       env.model.word_log.delete();
     end
 
@@ -156,8 +177,10 @@ class nrc_test_track_jitter extends nrc_loop_test;
     mean = sum / errors.size();
     foreach (errors[i]) square += (errors[i] - mean) * (errors[i] - mean);
     rms = $sqrt(square / errors.size());
-    $display("JITTER zone %0d snr %.1f rms %.4f mean %.4f worst %.3f bits %0d slips %0d bit_errors %0d",
-             z, snr, rms, mean, worst, errors.size(), slips, bit_errors);
+    $display(
+        "JITTER zone %0d snr %.1f rms %.4f mean %.4f worst %.3f bits %0d slips %0d %s %0d %s %0d",
+        z, snr, rms, mean, worst, errors.size(), slips, "acquire_slips", acquire_slips,
+        "bit_errors", bit_errors);
   endtask
 
   // Every point is printed before the verdict.
@@ -174,8 +197,8 @@ class nrc_test_track_jitter extends nrc_loop_test;
     foreach (snrs[s]) begin
       foreach (zones[i]) begin
         if (rms[s][i] > limit)
-          fail_test($sformatf("zone %0d at %.1f dB: jitter %.4f bit rms", zones[i], snrs[s],
-                              rms[s][i]));
+          fail_test($sformatf(
+                    "zone %0d at %.1f dB: jitter %.4f bit rms", zones[i], snrs[s], rms[s][i]));
       end
     end
   endtask

@@ -233,8 +233,8 @@ class nrc_loop_test extends nrc_test_base;
   // 0.08 bit is put down to the phase.
   function bit explain_attempt(nrc_sector_plan plan, nrc_packet packet, string what,
                                bit failed = 1'b0);
-    nrc_load_t found       [$];
-    real       errors      [$];
+    nrc_load_t found                                    [$];
+    real       errors                                   [$];
     int        first_written;
     int        data_start = plan.writer.data_start;
     int        data_end = data_start + plan.data.size();
@@ -260,8 +260,12 @@ class nrc_loop_test extends nrc_test_base;
     end
     if (!failed && !packet.bad && packet.data.size() == plan.data.size() && wrong == 0) return 1'b0;
 
-    line = $sformatf("EXPLAIN %s, offset %.3f %%, gate %.2f bits", what,
-                     100.0 * plan.frequency_offset, plan.gate_offset);
+    line = $sformatf(
+        "EXPLAIN %s, offset %.3f %%, gate %.2f bits",
+        what,
+        100.0 * plan.frequency_offset,
+        plan.gate_offset
+    );
     loads_of(plan, found);
     if (found.size() != 1) begin
       $display("%s: %0d loads", line, found.size());
@@ -287,7 +291,9 @@ class nrc_loop_test extends nrc_test_base;
     shift = best_shift(packet, plan, shifted_errors);
 
     line = {line, $sformatf(", load at preamble bit %.1f", load_bit)};
-    line = {line, $sformatf(", phase %.3f bit, step %.4f %%", phase_error, 100.0 * frequency_error)};
+    line = {
+      line, $sformatf(", phase %.3f bit, step %.4f %%", phase_error, 100.0 * frequency_error)
+    };
     line = {line, $sformatf(", worst phase %.3f bit at data bit %0d", worst, worst_bit)};
     line = {line, slipped ? $sformatf(", slip at data bit %0d", slip_bit) : ", no slip"};
     if (packet.bad) line = {line, $sformatf(", packet %s", cause_name(packet.cause))};
@@ -418,7 +424,8 @@ class nrc_test_uc1_random extends nrc_loop_test;
     end
     $display("uc1_random: %0d sectors at %.1f dB", sectors, snr_db);
     report_latency();
-    if (sectors_failed > 0) fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
+    if (sectors_failed > 0)
+      fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
   endtask
 
 endclass
@@ -1040,7 +1047,8 @@ class nrc_test_acq_stats extends nrc_loop_test;
       end else begin
         failed = 1'b1;
       end
-      if (failed) void'(explain_attempt(plan, packet, $sformatf("zone %0d, %.1f dB", z, snr), 1'b1));
+      if (failed)
+        void'(explain_attempt(plan, packet, $sformatf("zone %0d, %.1f dB", z, snr), 1'b1));
       failures += failed;
       env.model.word_log.delete();
     end
