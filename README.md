@@ -65,7 +65,9 @@ Measured results are listed with the make target that produced them.
 | Phase error after the preamble load, rms, 26 dB | 0.1 bit | 0.044 bit (zone 0), 0.096 bit (zone 15) | `make test` (`tb_top acq_stats`) |
 | Frequency error after the load, rms, 26 dB | 0.1 % | 0.073 % (zone 0), 0.126 % (zone 15) | `make test` (`tb_top acq_stats`) |
 | Phase and frequency error after the load, rms, 20 dB | 0.1 bit, 0.1 % | 0.085 bit and 0.128 % (zone 0), 0.159 bit and 0.189 % (zone 15) | `make test` (`tb_top acq_stats`) |
-| Acquisition failures, 32 attempts per point | under 1 in 1,000 | 26 dB: 1 (zone 0), 4 (zone 15); 20 dB: 13 and 11 | `make test` (`tb_top acq_stats`) |
+| Acquisition failures, 32 attempts per point | under 1 in 1,000 | 26 dB: 1 (zone 0), 6 (zone 15); 20 dB: 13 and 16 | `make test` (`tb_top acq_stats`) |
+| Bit errors with the preset phase, PR4 taps, 26 dB | none | 1 in 73,728 bits (zones 0, 7 and 15); about 5e-5 in zone 0 over 737,280 bits; none with EPR4 taps | `make test` (`tb_top floor_preset`) |
+| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.6 %, 1.8 %, 2.8 % (zones 0, 7, 15); 20 dB: 3.5 % in zone 15, slips in zones 0 and 7 | `make test` (`tb_top track_jitter`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word over 23,996 words | `make test` (`tb_det full_rate`) |
 | Compactor bit conservation at two lanes | proved | proved, unbounded (abc pdr) | `make formal` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +438 ps (NCO), no failing endpoint | `make synth` |
@@ -84,9 +86,13 @@ part of the margin. Place and route has not been run.
 |---|---|
 | Cell count above the plan estimate | The detector (about 170,000 cells), equalizer (75,000) and framer (39,000) are larger than planned; no area work has been done yet |
 | `make synth` runtime | About 40 minutes for the flat design, so it runs outside CI |
-| Use case one at the top rates | `uc1_random` has bit errors and sync misses at 26 dB: after the load the residual frequency error (0.07 to 0.13 % rms) moves the phase by about 0.2 bit before the nine-word loop responds |
+| Use case one | `uc1_random` has bit errors at 26 dB in every zone: the load leaves a frequency error (0.07 to 0.13 % rms) with a phase error of the same sign, and the phase passes 0.1 bit before the nine-word loop responds. PR4 at PW50/T 2.0 makes bit errors from a static phase error of 0.05 bit |
+| PR4 noise floor | `floor_preset`: the PR4 taps leave bit errors with the preset phase at 26 dB, most in zone 0 where each bit carries the noise of two samples. EPR4 taps have none and tolerate twice the phase error |
+| Loop gain range | KI is at its largest code (255, EI 0) in every zone and KP nearly so in zones 0 to 6, so the loop cannot pull a frequency error in before Track (`dv/scripts/loop_gains.py`) |
+| Jitter at 20 dB | `track_jitter`: sectors slip in zones 0 and 7 at 20 dB |
+| Equalized sample one LSB off the model | `tb_top uc1_random +seed=2 +keep_going` stops at beat 7226 (word 36202) on a lane whose equalized sample is 2 where the model gives 1, with the data bit equal |
 | Acquisition failure rate | `acq_stats`: 1 of 32 (zone 0) and 4 of 32 (zone 15) at 26 dB, 13 and 11 of 32 at 20 dB, against a target of under 1 in 1,000 |
-| Load deadline at the top rate | `gate_sweep`: with three 16-sample windows the load lands near preamble bit 116 plus the gate offset, so a gate 8 bits late misses bit 120 |
+| Load deadline at the top rate | `gate_sweep` stops at one bit error 440 bits into the data of its second sector (phase error 0.045 bit, the PR4 floor), before the load deadline of the late gates is checked |
 | Held frequency across a 0.8 % step | `two_sectors_offset`: a sector at -0.4 % after one at +0.4 % misses sync, because the held frequency is loaded and the loop cannot pull 0.8 % in time |
 | Timeout outcome | `no_preamble`, `gate_drop_acquire`: a timed-out attempt gives SYNC_MISS where the specification says NO_PREAMBLE |
 | Framer and acquisition file size | `nrc_framer.sv` (1,229 lines) and `nrc_acq.sv` (769 lines) are past the 600-line split rule and are to be split |
