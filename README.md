@@ -90,7 +90,7 @@ part of the margin. Place and route has not been run.
 | PR4 noise floor | `floor_preset`: the PR4 taps leave bit errors with the preset phase at 26 dB, most in zone 0 where each bit carries the noise of two samples. EPR4 taps have none and tolerate twice the phase error |
 | Loop gain range | KI is at its largest code (255, EI 0) in every zone and KP nearly so in zones 0 to 6, so the loop cannot pull a frequency error in before Track (`dv/scripts/loop_gains.py`) |
 | Jitter at 20 dB | `track_jitter`: sectors slip in zones 0 and 7 at 20 dB |
-| Equalized sample one LSB off the model | `tb_top uc1_random +seed=2 +keep_going` stops at beat 7226 (word 36202) on a lane whose equalized sample is 2 where the model gives 1, with the data bit equal |
+| Beats off the model at low SNR | `tb_top acq_stats` seeds 4 and 6 stop in zone 0 at 20 dB on beats whose equalized samples differ from the model by one LSB in one to three neighbouring lanes (seed 4: beat 4869, word 47157; seed 6: beat 5777, word 57454). With the earlier gains seeds 4 to 8 and `uc1_random +seed=2 +keep_going` stopped the same way |
 | Acquisition failure rate | `acq_stats`: 1 of 32 (zone 0) and 4 of 32 (zone 15) at 26 dB, 13 and 11 of 32 at 20 dB, against a target of under 1 in 1,000 |
 | Load deadline at the top rate | `gate_sweep` stops at one bit error 440 bits into the data of its second sector (phase error 0.045 bit, the PR4 floor), before the load deadline of the late gates is checked |
 | Held frequency across a 0.8 % step | `two_sectors_offset`: a sector at -0.4 % after one at +0.4 % misses sync, because the held frequency is loaded and the loop cannot pull 0.8 % in time |
