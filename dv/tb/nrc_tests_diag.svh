@@ -12,8 +12,8 @@ class nrc_test_floor_preset extends nrc_test_base;
   string case_name = "eq_pr4_d20.txt";
   real   phase_offset = 0.0;
 
-  // Bit errors of one delivered packet against its sector. A bad packet or a
-  // short one counts every missing bit as an error.
+  // Bit errors of one delivered packet against its sector. Missing bits
+  // count as errors, and a bad packet counts at least one.
   function int packet_errors(nrc_packet packet, nrc_sector_plan plan, output int first_error);
     int errors = 0;
     first_error = -1;
@@ -44,12 +44,14 @@ class nrc_test_floor_preset extends nrc_test_base;
       nrc_packet      packet;
       int             wrong;
       int             first_error;
+      string          outcome;
 
       plan.writer = new_writer(sector_bits);
       schedule(plan);
       finish_plans();
-      packet = env.scoreboard.packets[$];
-      wrong  = packet_errors(packet, plan, first_error);
+      packet  = env.scoreboard.packets[$];
+      wrong   = packet_errors(packet, plan, first_error);
+      outcome = packet.bad ? cause_name(packet.cause) : "good";
       if (wrong > 0)
         $display(
             "floor_preset: zone %0d, gate %.2f bits, %0d errors from data bit %0d, %s",
@@ -57,9 +59,7 @@ class nrc_test_floor_preset extends nrc_test_base;
             plan.gate_offset,
             wrong,
             first_error,
-            packet.bad ? cause_name(
-                packet.cause
-            ) : "good"
+            outcome
         );
       bits += plan.data.size();
       bits_checked += plan.data.size();
@@ -112,14 +112,16 @@ class nrc_test_track_jitter extends nrc_loop_test;
   // (acquire_slip) and does not count as jitter. Returns the number of bits
   // more than half a bit away from their cell.
   function int track_errors(nrc_sector_plan plan, ref real errors[$], output bit acquire_slip);
-    nrc_load_t found                                [$];
-    real       phases                               [$];
+    nrc_load_t found           [$];
+    real       phases          [$];
     int        first_written;
+    int        written_end;
     int        index = 0;
     int        slips = 0;
-    int        written_end = plan.writer.nrz.size();
     bit        in_track = 1'b0;
     real       shift = 0.0;
+
+    written_end = plan.writer.nrz.size();
 
     loads_of(plan, found);
     if (found.size() != 1) fail_test($sformatf("%0d loads in the sector", found.size()));

@@ -233,11 +233,11 @@ class nrc_loop_test extends nrc_test_base;
   // 0.08 bit is put down to the phase.
   function bit explain_attempt(nrc_sector_plan plan, nrc_packet packet, string what,
                                bit failed = 1'b0);
-    nrc_load_t found                                    [$];
-    real       errors                                   [$];
+    nrc_load_t found            [$];
+    real       errors           [$];
     int        first_written;
-    int        data_start = plan.writer.data_start;
-    int        data_end = data_start + plan.data.size();
+    int        data_start;
+    int        data_end;
     int        wrong = 0;
     int        first_wrong = -1;
     int        shift;
@@ -253,6 +253,8 @@ class nrc_loop_test extends nrc_test_base;
     string     line;
     string     verdict;
 
+    data_start = plan.writer.data_start;
+    data_end   = data_start + plan.data.size();
     foreach (plan.data[k]) begin
       bit bad_bit = k >= packet.data.size() || packet.data[k] != plan.data[k];
       if (bad_bit && first_wrong < 0) first_wrong = k;
@@ -279,7 +281,7 @@ class nrc_loop_test extends nrc_test_base;
       int written = first_written + i;
       if (written >= data_end) break;
       if (magnitude(errors[i]) > worst) begin
-        worst     = errors[i] < 0.0 ? -errors[i] : errors[i];
+        worst     = magnitude(errors[i]);
         worst_bit = written - data_start;
       end
       if (!slipped && magnitude(errors[i]) > 0.5) begin
