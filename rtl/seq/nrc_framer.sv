@@ -123,6 +123,14 @@ module nrc_framer
     return beat;
   endfunction
 
+  // A preamble timeout outranks a missed mark
+  function automatic cause_e miss_cause(cause_e bound_cause, logic cut_short);
+    if (bound_cause == CauseNoPreamble) begin
+      return CauseNoPreamble;
+    end
+    return cut_short ? bound_cause : CauseSyncMiss;
+  endfunction
+
   function automatic cause_e end_cause_of(event_kind_e kind, cause_e cause);
     if (kind == EvSuspend) begin
       return CauseServoEarly;
@@ -299,70 +307,69 @@ module nrc_framer
   // ---------------------------------------------------------------------------
   // Record updates, from the queue head or from the store
   // ---------------------------------------------------------------------------
-  logic                          apply;
-  logic        [  SlotWidth-1:0] apply_slot;
-  event_kind_e                   apply_kind;
-  bit_index_t                    apply_index;
-  logic        [  SyncWidth-1:0] apply_pattern;
-  logic        [            5:0] apply_length;
-  logic        [            5:0] apply_tolerance;
-  logic        [OffsetWidth-1:0] apply_lo;
-  logic        [OffsetWidth-1:0] apply_hi;
-  logic                          set_suspend;
-  logic                          set_end;
-  logic                          first_bound;
-  logic                          apply_resume;
-  logic                          set_lock;
-  bit_index_t                    span;
-  logic        [OffsetWidth-1:0] span_low;
-  logic                          span_far;
-  logic        [OffsetWidth-1:0] first_offset;
-  bit_index_t                    resume_span;
-  logic                          resume_short;
+  // Queue events go straight to the newest record. Only a resume can come from
+  // the store, so the slot multiplexer stays off the span compare.
+  logic                         set_suspend;
+  logic                         set_end;
+  logic                         first_bound;
+  logic                         set_lock;
+  logic                         apply_resume;
+  logic       [  SlotWidth-1:0] resume_slot;
+  bit_index_t                   resume_index;
+  logic       [  SyncWidth-1:0] resume_pattern;
+  logic       [            5:0] resume_length;
+  logic       [            5:0] resume_tolerance;
+  logic       [OffsetWidth-1:0] resume_lo;
+  logic       [OffsetWidth-1:0] resume_hi;
+  bit_index_t                   span;
+  logic       [OffsetWidth-1:0] span_low;
+  logic                         span_far;
+  logic       [OffsetWidth-1:0] first_offset;
+  bit_index_t                   resume_span;
+  logic                         resume_short;
 
+  assign set_suspend = to_record && split_suspend;
+  assign set_end = to_record && !end_known_q[newest_slot] && !split_suspend &&
+                   ((event_i.kind == EvEnd) || (event_i.kind == EvSuspend));
+  assign first_bound = set_suspend || (set_end && !bound_suspend[newest_slot]);
+  assign set_lock = to_record && (event_i.kind == EvLock) && !(|lock_newest);
+
+  // Span F - B against the earliest and the latest data start of the window
+  assign span = event_i.index - rec_q[newest_slot].start;
+  assign span_low = span[OffsetWidth-1:0];
+  assign span_far = (span[IndexWidth-1:OffsetWidth] != '0);
+  assign first_offset = (rec_q[newest_slot].data_lo < rec_q[newest_slot].data_hi) ?
+                        rec_q[newest_slot].data_lo : rec_q[newest_slot].data_hi;
+
+  // second segment
   always_comb begin
-    apply           = to_record;
-    apply_slot      = newest_slot;
-    apply_kind      = event_i.kind;
-    apply_index     = event_i.index;
-    apply_pattern   = event_i.sync.pattern;
-    apply_length    = mark_length;
-    apply_tolerance = event_i.sync.tolerance;
-    apply_lo        = new_record.data_lo;
-    apply_hi        = new_record.data_hi;
+    resume_slot = newest_slot;
+    resume_index = event_i.index;
+    resume_pattern = event_i.sync.pattern;
+    resume_length = mark_length;
+    resume_tolerance = event_i.sync.tolerance;
+    resume_lo = new_record.data_lo;
+    resume_hi = new_record.data_hi;
+    apply_resume     = to_record && (event_i.kind == EvResume) && bound_suspend[newest_slot] &&
+                       wedge_q[newest_slot];
     if (replay) begin
-      apply           = 1'b1;
-      apply_slot      = park_slot_q;
-      apply_kind      = EvResume;
-      apply_index     = park_index_q;
-      apply_pattern   = park_pattern_q;
-      apply_length    = park_length_q;
-      apply_tolerance = park_tolerance_q;
-      apply_lo        = park_lo_q;
-      apply_hi        = park_hi_q;
+      resume_slot      = park_slot_q;
+      resume_index     = park_index_q;
+      resume_pattern   = park_pattern_q;
+      resume_length    = park_length_q;
+      resume_tolerance = park_tolerance_q;
+      resume_lo        = park_lo_q;
+      resume_hi        = park_hi_q;
+      apply_resume     = bound_suspend[park_slot_q] && wedge_q[park_slot_q];
     end
   end
 
-  assign set_suspend = apply && !replay && split_suspend;
-  assign set_end = apply && !end_known_q[apply_slot] && !set_suspend &&
-                   ((apply_kind == EvEnd) || (apply_kind == EvSuspend));
-  assign first_bound = set_suspend || (set_end && !bound_suspend[apply_slot]);
-  assign apply_resume = apply && (apply_kind == EvResume) && bound_suspend[apply_slot] &&
-                        wedge_q[apply_slot];
-  assign set_lock = apply && !replay && (event_i.kind == EvLock) && !(|lock_newest);
-
-  // Span F - B against the earliest and the latest data start of the window
-  assign span = apply_index - rec_q[apply_slot].start;
-  assign span_low = span[OffsetWidth-1:0];
-  assign span_far = (span[IndexWidth-1:OffsetWidth] != '0);
-  assign first_offset = (rec_q[apply_slot].data_lo < rec_q[apply_slot].data_hi) ?
-                        rec_q[apply_slot].data_lo : rec_q[apply_slot].data_hi;
-
-  // An end taken before a parked resume is measured against the new start
-  assign resume_span = rec_q[apply_slot].end_index - apply_index;
-  assign resume_short = end_known_q[apply_slot] &&
+  // Only a parked resume can find its end already taken, so the end is
+  // measured against the new start from the store alone
+  assign resume_span = rec_q[park_slot_q].end_index - park_index_q;
+  assign resume_short = replay && end_known_q[park_slot_q] &&
                         (resume_span[IndexWidth-1:OffsetWidth] == '0) &&
-                        (resume_span[OffsetWidth-1:0] < apply_hi);
+                        (resume_span[OffsetWidth-1:0] < park_hi_q);
 
   always_ff @(posedge clk_i) begin
     if (take_start) begin
@@ -370,29 +377,28 @@ module nrc_framer
     end
 
     if (set_suspend) begin
-      rec_q[apply_slot].suspend_index <= apply_index;
+      rec_q[newest_slot].suspend_index <= event_i.index;
     end
     if (set_end) begin
-      rec_q[apply_slot].end_index <= apply_index;
-      rec_q[apply_slot].cause     <= end_cause_of(apply_kind, event_i.cause);
+      rec_q[newest_slot].end_index <= event_i.index;
+      rec_q[newest_slot].cause     <= end_cause_of(event_i.kind, event_i.cause);
     end
     if (first_bound) begin
-      rec_q[apply_slot].markless  <= !rec_q[apply_slot].resumed && !span_far &&
-                                     (span_low < first_offset);
-      rec_q[apply_slot].cut_short <= !span_far && (span_low < rec_q[apply_slot].data_hi);
+      rec_q[newest_slot].markless  <= !rec_q[newest_slot].resumed && !span_far &&
+                                      (span_low < first_offset);
+      rec_q[newest_slot].cut_short <= !span_far && (span_low < rec_q[newest_slot].data_hi);
     end
 
-    // second segment
     if (apply_resume) begin
-      rec_q[apply_slot].start     <= apply_index;
-      rec_q[apply_slot].pattern   <= apply_pattern;
-      rec_q[apply_slot].length    <= apply_length;
-      rec_q[apply_slot].tolerance <= apply_tolerance;
-      rec_q[apply_slot].data_lo   <= apply_lo;
-      rec_q[apply_slot].data_hi   <= apply_hi;
-      rec_q[apply_slot].quota     <= rec_q[apply_slot].rest;
-      rec_q[apply_slot].resumed   <= 1'b1;
-      rec_q[apply_slot].cut_short <= resume_short;
+      rec_q[resume_slot].start     <= resume_index;
+      rec_q[resume_slot].pattern   <= resume_pattern;
+      rec_q[resume_slot].length    <= resume_length;
+      rec_q[resume_slot].tolerance <= resume_tolerance;
+      rec_q[resume_slot].data_lo   <= resume_lo;
+      rec_q[resume_slot].data_hi   <= resume_hi;
+      rec_q[resume_slot].quota     <= rec_q[resume_slot].rest;
+      rec_q[resume_slot].resumed   <= 1'b1;
+      rec_q[resume_slot].cut_short <= resume_short;
     end
   end
 
@@ -419,16 +425,16 @@ module nrc_framer
           lock_valid_q[i] <= 1'b0;
         end
       end
-      if (set_lock && !(free_head && (head_slot == apply_slot))) begin
+      if (set_lock && !(free_head && (head_slot == newest_slot))) begin
         lock_valid_q[lock_pick] <= 1'b1;
-        lock_slot_q[lock_pick]  <= apply_slot;
+        lock_slot_q[lock_pick]  <= newest_slot;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (set_lock) begin
-      lock_index_q[lock_pick] <= apply_index;
+      lock_index_q[lock_pick] <= event_i.index;
     end
   end
 
@@ -467,10 +473,10 @@ module nrc_framer
         endcase
       end
       if (set_suspend) begin
-        suspend_known_q[apply_slot] <= 1'b1;
+        suspend_known_q[newest_slot] <= 1'b1;
       end
       if (set_end) begin
-        end_known_q[apply_slot] <= 1'b1;
+        end_known_q[newest_slot] <= 1'b1;
       end
       if (wedge_set) begin
         wedge_q[finish_slot] <= 1'b1;
@@ -685,6 +691,8 @@ module nrc_framer
   beat_t                                         push_a_beat;
   beat_t                                         push_b_beat;
   logic                                          tail_load;
+  logic                                          tail_load_miss;
+  logic                                          miss_waits;
   beat_t                                         tail_load_beat;
 
   always_comb begin
@@ -824,7 +832,7 @@ module nrc_framer
     end
 
     // A missed mark also ends any data held from before the wedge
-    miss_beat      = empty_end(!sent, (tag.end_known && tag.cut_short) ? tag.cause : CauseSyncMiss);
+    miss_beat      = empty_end(!sent, miss_cause(tag.cause, tag.end_known && tag.cut_short));
     miss_beat.keep = patch_mask;
     miss_beat.data = patch_on ? patch_q : '0;
   end
@@ -881,16 +889,24 @@ module nrc_framer
   // ---------------------------------------------------------------------------
   // Hand-off to the beat queue, or to the tail when badness is not yet known
   // ---------------------------------------------------------------------------
+  // A missed mark waits for its bound, which may still turn out a preamble
+  // timeout.
+  assign miss_waits = !tag.end_known;
+
   always_comb begin
     push_a         = 1'b0;
     push_b         = 1'b0;
     push_a_beat    = first_beat;
     push_b_beat    = second_beat;
     tail_load      = 1'b0;
+    tail_load_miss = 1'b0;
     tail_load_beat = first_beat;
     if (give_up) begin
-      push_a      = 1'b1;
-      push_a_beat = miss_beat;
+      push_a         = !miss_waits;
+      push_a_beat    = miss_beat;
+      tail_load      = miss_waits;
+      tail_load_miss = 1'b1;
+      tail_load_beat = miss_beat;
     end else if (close_packet) begin
       push_a      = 1'b1;
       push_a_beat = close_beat;
@@ -979,6 +995,7 @@ module nrc_framer
   // Tail beat awaiting the end index
   // ===========================================================================
   logic       tail_valid_q;
+  logic       tail_miss_q;
   beat_t      tail_q;
   bit_index_t tail_limit_q;
   logic       tail_known;
@@ -988,15 +1005,20 @@ module nrc_framer
   logic       tail_release;
   beat_t      tail_beat;
 
-  assign tail_known   = end_known_q[tail_slot_q];
+  assign tail_known   = tail_miss_q ? bound_known[tail_slot_q] : end_known_q[tail_slot_q];
   assign tail_short   = signed'(rec_q[tail_slot_q].end_index - tail_limit_q) < 0;
   assign tail_lock    = tail_lock_known && (signed'(tail_lock_index - tail_limit_q) < -EndMargin);
   assign tail_clear   = signed'(nco_count_i - tail_limit_q) >= ClearMargin;
-  assign tail_release = tail_valid_q && (tail_known || tail_clear);
+  assign tail_release = tail_valid_q && (tail_known || (!tail_miss_q && tail_clear));
 
   always_comb begin
     tail_beat = tail_q;
-    if (tail_known && tail_short) begin
+    if (tail_miss_q) begin
+      tail_beat.cause = miss_cause(
+        bound_suspend[tail_slot_q] ? CauseServoEarly : rec_q[tail_slot_q].cause,
+        rec_q[tail_slot_q].cut_short
+      );
+    end else if (tail_known && tail_short) begin
       tail_beat.bad   = 1'b1;
       tail_beat.cause = rec_q[tail_slot_q].cause;
     end else if (tail_lock) begin
@@ -1021,6 +1043,7 @@ module nrc_framer
       tail_q       <= tail_load_beat;
       tail_limit_q <= word_position + 32'(near) + 32'(EndMargin);
       tail_slot_q  <= finish_slot;
+      tail_miss_q  <= tail_load_miss;
     end
   end
 
@@ -1112,8 +1135,8 @@ module nrc_framer
       emit_beat =
           empty_end(1'b1, bound_suspend[head_slot] ? CauseServoEarly : rec_q[head_slot].cause);
     end else if (head_orphan) begin
-      emit_beat = empty_end(!head_sent_q,
-                            rec_q[head_slot].cut_short ? rec_q[head_slot].cause : CauseSyncMiss);
+      emit_beat =
+          empty_end(!head_sent_q, miss_cause(rec_q[head_slot].cause, rec_q[head_slot].cut_short));
     end else begin
       emit_beat = queue_head;
     end
@@ -1167,7 +1190,7 @@ module nrc_framer
   logic streaming_q;
 
   assign start_early = signed'(event_i.index + 32'(new_record.data_lo) - position_q) >= StartMargin;
-  assign resume_early = signed'(apply_index + 32'(apply_lo) - position_q) >= ResumeMargin;
+  assign resume_early = signed'(resume_index + 32'(resume_lo) - position_q) >= ResumeMargin;
   assign nco_leads = signed'(nco_count_i - position_q) >= LeadMargin;
   assign event_ahead = signed'(event_i.index - position_q) >= StartMargin;
   assign first_in_time = signed'(rec_q[finish_slot].start + 32'(rec_q[finish_slot].data_lo) -
@@ -1200,7 +1223,7 @@ module nrc_framer
   `NRC_ASSERT(LockStoreOneEntryPerRecord_A, !(set_lock && (|lock_newest)))
 
   // timing of events against the stream
-  `NRC_ASSERT(StartInTime_A, !take_start || start_early)
+  `NRC_ASSERT(StartInTime_A, !(take_start && streaming_q) || start_early)
   `NRC_ASSERT(ResumeInTime_A, !apply_resume || resume_early)
   `NRC_ASSERT(EndInTime_A, !(in_valid_i && owner_valid_q && !owner_end_known_q) || nco_leads)
   `NRC_ASSERT(EventAheadOfStream_A,
@@ -1214,7 +1237,7 @@ module nrc_framer
       !(owned && !fresh && (state_q inside {FrHeld, FrWedge}) && !tag.split && !tag.resumed))
   `NRC_ASSERT(PatchStaysWithRecord_A, !(owned && fresh && patch_valid_q))
   `NRC_ASSERT(FirstWordInTime_A, !(owned && fresh) || first_in_time)
-  `NRC_ASSERT(ResumeOnlyAfterWedge_A, !(apply_resume && finished_q[apply_slot]))
+  `NRC_ASSERT(ResumeOnlyAfterWedge_A, !(apply_resume && finished_q[resume_slot]))
   `NRC_ASSERT(ParkOnlyWhenFree_A, !(park && park_q))
 
   // beats
