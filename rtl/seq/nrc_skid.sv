@@ -212,7 +212,7 @@ module nrc_skid
   logic out_packet_q;
   logic plain_beat;
 
-  assign plain_beat = !out_q.bad && (out_q.cause == CauseNone) && (out_q.keep == '1);
+  assign plain_beat = !out_q.bad && (out_q.cause == CauseNone) && (out_q.keep != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,6 +237,8 @@ module nrc_skid
   `NRC_ASSERT(InputPacketOrder_A, !beat_valid_i || (beat_i.sop == !in_packet_q))
   `NRC_ASSERT(OutputPacketOrder_A, !m_axis_tvalid_o || (m_axis_tuser_o[0] == !out_packet_q))
   `NRC_ASSERT(BadOnLastOnly_A, !m_axis_tvalid_o || m_axis_tlast_o || plain_beat)
+  `NRC_ASSERT(KeepIsPrefix_A,
+              !m_axis_tvalid_o || ((m_axis_tkeep_o & (m_axis_tkeep_o + 1'b1)) == '0))
   `NRC_ASSERT(NoHoldWhileDropping_A, !(hold_q && dropping_q))
 
 endmodule

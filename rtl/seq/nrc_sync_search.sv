@@ -24,6 +24,8 @@ module nrc_sync_search
     input  logic       [              5:0] length_i,
     input  logic       [              5:0] tolerance_i,
     input  bit_index_t                     start_i,
+    input  logic                           found_known_i,
+    input  bit_index_t                     found_i,
     input  logic       [  OffsetWidth-1:0] data_lo_i,
     input  logic       [  OffsetWidth-1:0] data_hi_i,
     input  logic                           end_known_i,
@@ -127,6 +129,8 @@ module nrc_sync_search
   logic        [        Lanes-1:0][Groups-1:0][GroupCountWidth-1:0] a_counts_q;
   logic        [              5:0]                                  a_tolerance_q;
   logic signed [     RelWidth-1:0]                                  a_offset_q;
+  logic signed [     RelWidth-1:0]                                  a_found_q;
+  logic        [              5:0]                                  a_length_q;
   logic        [  OffsetWidth-1:0]                                  a_data_lo_q;
   logic        [  OffsetWidth-1:0]                                  a_data_hi_q;
   logic        [DistanceWidth-1:0]                                  a_end_q;
@@ -148,6 +152,8 @@ module nrc_sync_search
     a_counts_q    <= counts;
     a_tolerance_q <= tolerance_i;
     a_offset_q    <= clamp_offset(position_i - start_i);
+    a_found_q     <= found_known_i ? clamp_offset(position_i - found_i) : -RelWidth'(RelLimit);
+    a_length_q    <= length_i;
     a_data_lo_q   <= data_lo_i;
     a_data_hi_q   <= data_hi_i;
     a_end_q       <= end_known_i ? clamp_distance(end_i - position_i) : '1;
@@ -162,13 +168,15 @@ module nrc_sync_search
   logic signed [RelWidth-1:0] last_offset;
   logic                       window_closed;
 
-  // Offsets are data starts (D - B) so that both bounds stay unsigned
+  // Offsets are data starts (D - B) so that both bounds stay unsigned. A mark
+  // counts only from the found index on, and none counts before it is known.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       logic [MismatchWidth-1:0] mismatches;
       logic signed [RelWidth-1:0] data_offset;
       logic match;
       logic in_window;
+      logic after_found;
       logic before_end;
       mismatches = '0;
       for (int g = 0; g < Groups; g++) begin
@@ -178,8 +186,9 @@ module nrc_sync_search
       data_offset = a_offset_q + RelWidth'(k + 1);
       in_window   = (data_offset >= signed'(RelWidth'(a_data_lo_q))) &&
                     (data_offset <= signed'(RelWidth'(a_data_hi_q)));
+      after_found = (a_found_q + RelWidth'(k + 1)) >= signed'(RelWidth'(a_length_q));
       before_end = DistanceWidth'(k) < a_end_q;
-      mark_end[k] = match && in_window && before_end;
+      mark_end[k] = match && in_window && after_found && before_end;
     end
     last_offset   = a_offset_q + RelWidth'(Lanes);
     window_closed = last_offset >= signed'(RelWidth'(a_data_hi_q));

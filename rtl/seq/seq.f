@@ -3,5 +3,9 @@ rtl/seq/nrc_correlator.sv
 rtl/seq/nrc_acq_fit.sv
 rtl/seq/nrc_acq.sv
 rtl/seq/nrc_sync_search.sv
+rtl/seq/nrc_framer_pkg.sv
+rtl/seq/nrc_framer_records.sv
+rtl/seq/nrc_framer_pack.sv
+rtl/seq/nrc_framer_emit.sv
 rtl/seq/nrc_framer.sv
 rtl/seq/nrc_skid.sv
