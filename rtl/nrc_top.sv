@@ -6,6 +6,7 @@
 
 module nrc_top
   import nrc_pkg::*;
+  import nrc_acq_pkg::*;
 (
     // clocks and resets
     input  logic        clk_i,
@@ -128,10 +129,10 @@ module nrc_top
   logic                      tone_gain_valid;
   logic signed [       15:0] tone_gain_err;
 
-  // The tone update runs in Search and the decision-directed one in Acquire
-  // and Track, so the two never meet.
+  // The tone update of a search in front can meet the decision-directed
+  // update of a word still behind the delay line. The tone update wins.
   assign gain_err_valid = loop_gain_valid || tone_gain_valid;
-  assign gain_err       = loop_gain_valid ? loop_gain_err : tone_gain_err;
+  assign gain_err       = tone_gain_valid ? tone_gain_err : loop_gain_err;
 
   nrc_frontend u_frontend (
       .clk_i           (clk_i),
@@ -150,6 +151,32 @@ module nrc_top
       .xd_word_o       (xd_word),
       .dc_o            (dc),
       .vga_code_o      (vga_code_o)
+  );
+
+  // ===========================================================================
+  // Delay line
+  // ===========================================================================
+  adc_word_t                    slot_word;
+  word_tag_t                    slot_tag;
+  logic signed [   DcWidth-1:0] slot_dc;
+  logic        [DelayWidth-1:0] delay;
+  logic                         acq_start;
+  word_tag_t                    acq_tag;
+
+  nrc_delay_line #(
+      .TagWidth($bits(word_tag_t))
+  ) u_delay_line (
+      .clk_i  (clk_i),
+      .rst_ni (core_rst_n),
+      .word_i (adc_word),
+      .tag_i  (acq_tag),
+      .dc_i   (dc),
+      .start_i(acq_start),
+      .delay_i(cfg.zone_delay),
+      .word_o (slot_word),
+      .tag_o  (slot_tag),
+      .dc_o   (slot_dc),
+      .delay_o(delay)
   );
 
   // ===========================================================================
@@ -176,25 +203,27 @@ module nrc_top
   nco_word_t                      nco_word;
   bit_index_t                     nco_bit_count;
   logic        [   StepWidth-1:0] nco_step;
-  logic                           event_push;
-  seq_event_t                     event_in;
   logic                           event_pop;
   seq_event_t                     event_out;
   logic                           event_empty;
-  logic                           event_full;
-  logic        [             3:0] event_count;
   logic                           attempt;
+  logic                           load_held;
 
   nrc_acq u_acq (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
       .sb_i            (adc_word.sb),
       .xd_word_i       (xd_word),
+      .slot_sb_i       (slot_word.sb),
+      .slot_tag_i      (slot_tag),
       .bit_count_i     (nco_bit_count),
+      .delay_i         (delay),
       .cfg_i           (cfg),
-      .event_count_i   (event_count),
-      .event_push_o    (event_push),
-      .event_o         (event_in),
+      .start_o         (acq_start),
+      .tag_o           (acq_tag),
+      .event_pop_i     (event_pop),
+      .event_o         (event_out),
+      .event_empty_o   (event_empty),
       .loop_o          (nco_loop),
       .nco_load_o      (nco_load),
       .nco_phase_o     (nco_load_phase),
@@ -215,14 +244,16 @@ module nrc_top
       .state_o         (acq_state),
       .freq_valid_o    (freq_valid),
       .load_phase_o    (load_phase),
-      .load_mag_o      (load_mag)
+      .load_mag_o      (load_mag),
+      .load_held_o     (load_held)
   );
 
   nrc_nco u_nco (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
-      .sb_i        (adc_word.sb),
+      .sb_i        (slot_word.sb),
       .loop_i      (nco_loop),
+      .hold_i      (cfg.preset_mode),
       .load_i      (nco_load),
       .load_phase_i(nco_load_phase),
       .load_step_i (nco_load_step),
@@ -230,21 +261,6 @@ module nrc_top
       .nco_o       (nco_word),
       .bit_count_o (nco_bit_count),
       .step_o      (nco_step)
-  );
-
-  nrc_fifo #(
-      .Width($bits(seq_event_t)),
-      .Depth(8)
-  ) u_event_queue (
-      .clk_i  (clk_i),
-      .rst_ni (core_rst_n),
-      .push_i (event_push),
-      .data_i (event_in),
-      .pop_i  (event_pop),
-      .data_o (event_out),
-      .empty_o(event_empty),
-      .full_o (event_full),
-      .count_o(event_count)
   );
 
   // ===========================================================================
@@ -258,9 +274,9 @@ module nrc_top
   nrc_interp u_interp (
       .clk_i (clk_i),
       .rst_ni(core_rst_n),
-      .word_i(adc_word),
+      .word_i(slot_word),
       .nco_i (nco_word),
-      .dc_i  (dc),
+      .dc_i  (slot_dc),
       .ip_o  (ip_word)
   );
 
@@ -378,6 +394,8 @@ module nrc_top
     status.freq        = loop_freq;
     status.load_phase  = load_phase;
     status.load_mag    = load_mag;
+    status.load_held   = load_held;
+    status.delay       = delay;
   end
 
   // ===========================================================================
@@ -387,7 +405,6 @@ module nrc_top
   assign servo_tdata_o  = '0;
   assign irq_o          = 1'b0;
 
-  `NRC_ASSERT(EventQueueNoOverflow_A, !(event_push && event_full))
-  `NRC_ASSERT(OneGainSource_A, !(loop_gain_valid && tone_gain_valid))
+  `NRC_ASSERT(SlotStartIsReadGate_A, !slot_tag.start || slot_word.sb.read_gate)
 
 endmodule

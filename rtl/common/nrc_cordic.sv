@@ -15,9 +15,9 @@ module nrc_cordic
     input  logic                         valid_i,
     input  logic signed [   InWidth-1:0] x_i,
     input  logic signed [   InWidth-1:0] y_i,
-    // angle to subtract, two cycles after the vector
+    // angle to subtract, in the cycle before the result
     input  logic        [AngleWidth-1:0] offset_i,
-    // result three edges later
+    // result six edges later
     output logic                         valid_o,
     output logic        [   InWidth+1:0] mag_o,
     output logic        [AngleWidth-1:0] angle_o,
@@ -30,10 +30,11 @@ module nrc_cordic
   // whole operand. Extra bits only repeat the sign and change no result.
   localparam int unsigned Width = (InWidth + 2 > Iterations) ? InWidth + 2 : Iterations + 1;
 
-  // Stage 1 takes fewer iterations than the others, because the caller
-  // shifts and saturates the input vector in the same cycle.
-  localparam int unsigned SecondStageFirst = 4;
-  localparam int unsigned ThirdStageFirst = 10;
+  // At most three dependent adders a stage. Stage 1 counts the half-turn
+  // negation as one of its three.
+  localparam int unsigned Stages = 6;
+  localparam int unsigned StageEnd[Stages] = '{2, 5, 8, 11, 14, 16};
+  localparam int unsigned OffsetIteration = StageEnd[Stages-2];
 
   localparam logic [AngleWidth-1:0] HalfTurn = 16'h8000;
 
@@ -90,13 +91,22 @@ module nrc_cordic
 
   assign into[0] = first;
 
-  // The offset enters the angle copy at the start of the third stage, beside
+  function automatic bit stage_end(int unsigned iteration);
+    for (int stage = 0; stage < Stages; stage++) begin
+      if (StageEnd[stage] == iteration) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The offset enters the angle copy at the start of the last stage, beside
   // the rotations, so it adds nothing to the x and y path.
   for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
     vector_t                  rotated;
     logic    [AngleWidth-1:0] delta;
 
-    assign delta = (i == ThirdStageFirst) ? into[i].angle - offset_i : into[i].delta;
+    assign delta = (i == OffsetIteration) ? into[i].angle - offset_i : into[i].delta;
 
     always_comb begin
       rotated = into[i];
@@ -113,8 +123,7 @@ module nrc_cordic
       end
     end
 
-    if ((i + 1 == SecondStageFirst) || (i + 1 == ThirdStageFirst) || (i + 1 == Iterations))
-    begin : gen_register
+    if (stage_end(i + 1)) begin : gen_register
       vector_t stage_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,6 +151,7 @@ module nrc_cordic
   `NRC_ASSERT_INIT(InputWideEnough_A, InWidth >= 2)
   `NRC_ASSERT(MagnitudeNonNegative_A, !valid_o || (into[Iterations].x >= 0))
   `NRC_ASSERT(MagnitudeFits_A, !valid_o || (into[Iterations].x[Width-1:InWidth+1] == '0))
-  `NRC_ASSERT(ValidAfterThree_A, valid_o == $past(valid_i, 3))
+  `NRC_ASSERT_INIT(LastStageEndsIterations_A, StageEnd[Stages-1] == Iterations)
+  `NRC_ASSERT(ValidAfterStages_A, valid_o == $past(valid_i, Stages))
 
 endmodule

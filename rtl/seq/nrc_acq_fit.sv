@@ -1,5 +1,5 @@
 // =============================================================================
-// nrc_acq_fit.sv : preamble phase fit, NCO phase and frequency load
+// nrc_acq_fit.sv : preamble phase fit, NCO phase and measured frequency
 // =============================================================================
 
 `include "nrc_assert.svh"
@@ -7,139 +7,144 @@
 module nrc_acq_fit
   import nrc_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // target and taps in use at an attempt start
-    input  logic                          start_i,
-    input  target_coef_t [           3:0] target_coef_i,
-    input  tap_t         [      Taps-1:0] taps_i,
-    input  logic         [AngleWidth-1:0] phase_adj_i,
-    // attempt settings
-    input  logic                          win32_i,
-    input  logic         [           2:0] win_count_i,
-    input  logic         [ StepWidth-1:0] base_step_i,
-    input  logic         [ StepWidth-1:0] load_step_i,
-    // run origin for the correlator, in cycle c_E+5
-    output logic         [AngleWidth-1:0] origin_o,
-    // window ending in word E, in cycle c_E+6
-    input  logic                          window_valid_i,
-    input  logic         [AngleWidth-1:0] angle_i,
-    input  logic         [AngleWidth-1:0] delta_i,
-    input  logic         [AngleWidth-1:0] load_theta_i,
-    input  logic                          detect_i,
-    // load of word E+9, in cycle c_E+9
-    output logic                          load_o,
-    output logic         [ StepWidth-1:0] phase_o,
-    output logic signed  [ FreqWidth-1:0] freq_add_o
+    input  logic                             start_i,
+    input  target_coef_t [              3:0] target_coef_i,
+    input  tap_t         [         Taps-1:0] taps_i,
+    input  logic         [   AngleWidth-1:0] phase_adj_i,
+    // CORDIC shared with the correlator
+    output logic                             aux_valid_o,
+    output logic         [     MagWidth-1:0] aux_x_o,
+    output logic         [     MagWidth-1:0] aux_y_o,
+    input  logic                             aux_ready_i,
+    input  logic                             aux_result_i,
+    // search settings
+    input  logic                             win32_i,
+    input  logic         [WinCountWidth-1:0] win_count_i,
+    input  logic         [   DelayWidth-1:0] delay_i,
+    input  logic         [    StepWidth-1:0] zone_step_i,
+    input  logic         [             15:0] freq_tol_i,
+    // loop state ahead of the load
+    input  logic         [    StepWidth-1:0] base_step_i,
+    input  logic signed  [    FreqWidth-1:0] freq_i,
+    // window results, a window ending in word E in cycle c_E+9
+    output logic         [   AngleWidth-1:0] origin_o,
+    input  logic                             window_valid_i,
+    input  logic         [   AngleWidth-1:0] angle_i,
+    input  logic         [   AngleWidth-1:0] delta_i,
+    input  logic         [   AngleWidth-1:0] load_theta_i,
+    input  logic                             detect_i,
+    // load of slot E+12, in cycle c_E+12
+    output logic                             load_o,
+    output logic         [    StepWidth-1:0] step_o,
+    output logic         [    StepWidth-1:0] phase_o,
+    output logic signed  [    FreqWidth-1:0] freq_o,
+    output logic                             in_tol_o
 );
 
-  localparam int unsigned MaxWindows = 6;
+  localparam int unsigned MaxWindows = (1 << WinCountWidth) - 1;
   localparam int unsigned History = MaxWindows - 1;
   localparam int unsigned Partial = MaxWindows - 2;
   localparam int unsigned TargetWidth = TargetCoefWidth + 1;
   localparam int unsigned TapSumWidth = TapWidth + 3;
   localparam int unsigned TargetScale = 12;  // the CORDIC takes 4096*Ht
   localparam int unsigned TapScale = 8;  // and 256*He
-  localparam int unsigned TargetInWidth = TargetWidth + TargetScale;
-  localparam int unsigned TapInWidth = TapSumWidth + TapScale;
   localparam int unsigned ScaleWidth = 17;
-  localparam int unsigned PartWidth = AngleWidth + ScaleWidth + 4;
+  localparam int unsigned WeightWidth = ScaleWidth + 2;
+  localparam int unsigned SumWidth = AngleWidth + 5;
+  localparam int unsigned MomentWidth = AngleWidth + 8;
+  localparam int unsigned FitWidth = 44;
   localparam int unsigned SigmaWidth = 18;
-  localparam int unsigned DeltaWidth = 8;
+  localparam int unsigned DistWidth = 11;
+  localparam int unsigned DriftWidth = SigmaWidth + DistWidth;
   localparam int unsigned SquareWidth = 27;
   localparam int unsigned SquareSplit = 14;
   localparam int unsigned HalfStep = StepWidth / 2;
   localparam int unsigned RhoWidth = AngleWidth - 2;
   localparam int unsigned FreqShift = 8;
+  localparam int unsigned HeldWidth = StepWidth + FreqShift + 2;
+  localparam int unsigned CompareWidth = 50;
+  localparam int unsigned CenterWords = 11;  // load lead beyond the window's last word, less one
 
   localparam logic [AngleWidth-1:0] EighthTurn = 16'h2000;
 
   typedef logic [AngleWidth-1:0] angle_t;
   typedef logic signed [AngleWidth-1:0] diff_t;
-  typedef logic [ScaleWidth-1:0] scale_t;
-  typedef logic signed [ScaleWidth+2:0] weight_t;
-  typedef logic signed [PartWidth-1:0] part_t;
+  typedef logic signed [WeightWidth-1:0] weight_t;
+  typedef logic signed [FitWidth-1:0] fit_t;
   typedef logic signed [SigmaWidth-1:0] sigma_t;
 
-  // floor(2^16 * 6 / (W * (W^2 - 1)) + 0.5)
-  function automatic scale_t slope_scale(int unsigned windows);
+  typedef struct packed {
+    weight_t newest;  // (W - 1) * RW
+    weight_t sum;     // (W - 3) * RW
+    weight_t moment;  // -2 * RW
+    weight_t mean;    // VW
+  } weights_t;
+
+  // RW = floor(2^16 * 6 / (W * (W^2 - 1)) + 0.5), VW = floor(2^16 / W + 0.5)
+  function automatic weights_t fit_weights(int unsigned count);
     int unsigned span;
-    span = windows * (windows * windows - 1);
-    return scale_t'((2 * 6 * 65536 + span) / (2 * span));
+    int          slope;
+    span               = count * (count * count - 1);
+    slope              = int'((2 * 6 * 65536 + span) / (2 * span));
+    fit_weights.newest = weight_t'((int'(count) - 1) * slope);
+    fit_weights.sum    = weight_t'((int'(count) - 3) * slope);
+    fit_weights.moment = weight_t'(-2 * slope);
+    fit_weights.mean   = weight_t'((2 * 65536 + count) / (2 * count));
   endfunction
 
-  // floor(2^16 / W + 0.5)
-  function automatic scale_t mean_scale(int unsigned windows);
-    return scale_t'((2 * 65536 + windows) / (2 * windows));
-  endfunction
-
-  // ===========================================================================
-  // Fit constants of the attempt
-  // ===========================================================================
-  scale_t                   slope_weight;
-  scale_t                   mean_weight;
-  logic    [DeltaWidth-1:0] centre_distance;
-  logic    [           2:0] last_weight;
-  weight_t                  last_slope_weight;
-  weight_t                  term_slope_weight [Partial];
-
-  always_comb begin
-    unique case (win_count_i)
-      3'd2: begin
-        slope_weight = slope_scale(2);
-        mean_weight  = mean_scale(2);
-      end
-      3'd3: begin
-        slope_weight = slope_scale(3);
-        mean_weight  = mean_scale(3);
-      end
-      3'd4: begin
-        slope_weight = slope_scale(4);
-        mean_weight  = mean_scale(4);
-      end
-      3'd5: begin
-        slope_weight = slope_scale(5);
-        mean_weight  = mean_scale(5);
-      end
-      default: begin
-        slope_weight = slope_scale(6);
-        mean_weight  = mean_scale(6);
-      end
-    endcase
-  end
-
-  // The older window at age a carries weight 2m - W + 1 = W - 3 - 2a in S2,
-  // and the newest one W - 1. Both are folded into RW here.
-  always_comb begin
-    last_weight       = win_count_i - 3'd1;
-    last_slope_weight = weight_t'(slope_weight) * weight_t'({1'b0, last_weight});
-    for (int age = 0; age < Partial; age++) begin
-      term_slope_weight[age] = weight_t'(slope_weight) * weight_t'(int'(win_count_i) - 3 - 2 * age);
+  function automatic weights_t [MaxWindows:0] weight_table();
+    for (int count = 0; count <= MaxWindows; count++) begin
+      weight_table[count] = fit_weights((count < 2) ? 2 : count);
     end
-  end
+  endfunction
 
-  // n_L - n_c = 64 + N*W/2 samples
-  assign centre_distance = DeltaWidth'(64) + (DeltaWidth'(win_count_i) << (win32_i ? 4 : 3));
+  localparam weights_t [MaxWindows:0] Weights = weight_table();
 
   // ===========================================================================
   // Required tone phase
   // ===========================================================================
-  target_coef_t                     coef_q          [   4];
-  tap_t                             taps_q          [Taps];
-  logic                             capture_q;
-  logic                             vectors_valid_q;
-  logic signed  [TargetInWidth-1:0] target_x_q;
-  logic signed  [TargetInWidth-1:0] target_y_q;
-  logic signed  [   TapInWidth-1:0] taps_x_q;
-  logic signed  [   TapInWidth-1:0] taps_y_q;
-  logic signed  [  TapSumWidth-1:0] even_taps;
-  logic signed  [  TapSumWidth-1:0] odd_taps;
-  logic signed  [  TargetWidth-1:0] target_re;
-  logic signed  [  TargetWidth-1:0] target_im;
+  // Target and tap angles go through the correlator's CORDIC once per
+  // attempt, target first.
+  target_coef_t                   coef_q          [   4];
+  tap_t                           taps_q          [Taps];
+  logic                           capture_q;
+  logic         [            1:0] requests_q;
+  logic                           second_result_q;
+  logic signed  [   MagWidth-1:0] target_x_q;
+  logic signed  [   MagWidth-1:0] target_y_q;
+  logic signed  [   MagWidth-1:0] taps_x_q;
+  logic signed  [   MagWidth-1:0] taps_y_q;
+  logic signed  [TapSumWidth-1:0] even_taps;
+  logic signed  [TapSumWidth-1:0] odd_taps;
+  logic signed  [TargetWidth-1:0] target_re;
+  logic signed  [TargetWidth-1:0] target_im;
+  angle_t                         target_angle_q;
+  angle_t                         phase_base_q;
+  angle_t                         phase_req_q;
+
+  // Ht = (f0 - f2) - i(f1 - f3), He = (g0 - g2 + g4 - g6 + g8) - i(g1 - g3 + g5 - g7 + g9)
+  assign target_re = TargetWidth'(coef_q[0]) - TargetWidth'(coef_q[2]);
+  assign target_im = TargetWidth'(coef_q[3]) - TargetWidth'(coef_q[1]);
+  assign even_taps = (TapSumWidth'(taps_q[0]) - TapSumWidth'(taps_q[2])) +
+                     (TapSumWidth'(taps_q[4]) - TapSumWidth'(taps_q[6])) + TapSumWidth'(taps_q[8]);
+  assign odd_taps  = (TapSumWidth'(taps_q[1]) - TapSumWidth'(taps_q[3])) +
+                     (TapSumWidth'(taps_q[5]) - TapSumWidth'(taps_q[7])) + TapSumWidth'(taps_q[9]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q <= 1'b0;
+      capture_q       <= 1'b0;
+      requests_q      <= '0;
+      second_result_q <= 1'b0;
+      target_x_q      <= '0;
+      target_y_q      <= '0;
+      taps_x_q        <= '0;
+      taps_y_q        <= '0;
+      target_angle_q  <= '0;
+      phase_base_q    <= '0;
+      phase_req_q     <= '0;
       for (int i = 0; i < 4; i++) begin
         coef_q[i] <= '0;
       end
@@ -156,95 +161,61 @@ module nrc_acq_fit
           taps_q[i] <= taps_i[i];
         end
       end
-    end
-  end
 
-  // Ht = (f0 - f2) - i(f1 - f3), He = (g0 - g2 + g4 - g6 + g8) - i(g1 - g3 + g5 - g7 + g9)
-  assign target_re = TargetWidth'(coef_q[0]) - TargetWidth'(coef_q[2]);
-  assign target_im = TargetWidth'(coef_q[3]) - TargetWidth'(coef_q[1]);
-  assign even_taps = (TapSumWidth'(taps_q[0]) - TapSumWidth'(taps_q[2])) +
-                     (TapSumWidth'(taps_q[4]) - TapSumWidth'(taps_q[6])) + TapSumWidth'(taps_q[8]);
-  assign odd_taps  = (TapSumWidth'(taps_q[1]) - TapSumWidth'(taps_q[3])) +
-                     (TapSumWidth'(taps_q[5]) - TapSumWidth'(taps_q[7])) + TapSumWidth'(taps_q[9]);
+      target_x_q <= MagWidth'(target_re) <<< TargetScale;
+      target_y_q <= MagWidth'(target_im) <<< TargetScale;
+      taps_x_q   <= MagWidth'(even_taps) <<< TapScale;
+      taps_y_q   <= -(MagWidth'(odd_taps) <<< TapScale);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vectors_valid_q <= 1'b0;
-      target_x_q      <= '0;
-      target_y_q      <= '0;
-      taps_x_q        <= '0;
-      taps_y_q        <= '0;
-    end else begin
-      vectors_valid_q <= capture_q;
-      target_x_q      <= TargetInWidth'(target_re) <<< TargetScale;
-      target_y_q      <= TargetInWidth'(target_im) <<< TargetScale;
-      taps_x_q        <= TapInWidth'(even_taps) <<< TapScale;
-      taps_y_q        <= -(TapInWidth'(odd_taps) <<< TapScale);
-    end
-  end
+      if (capture_q) begin
+        requests_q      <= 2'd2;
+        second_result_q <= 1'b0;
+      end else if (aux_valid_o && aux_ready_i) begin
+        requests_q <= requests_q - 2'd1;
+      end
 
-  logic                       target_valid;
-  logic                       taps_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [TargetInWidth+1:0] target_mag;
-  logic   [   TapInWidth+1:0] taps_mag;
-  angle_t                     target_delta;
-  angle_t                     taps_delta;
-  /* verilator lint_on UNUSEDSIGNAL */
-  angle_t                     target_angle;
-  angle_t                     taps_angle;
-  angle_t                     phase_base_q;
-  angle_t                     phase_req_q;
-
-  nrc_cordic #(
-      .InWidth(TargetInWidth)
-  ) u_target_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (vectors_valid_q),
-      .x_i     (target_x_q),
-      .y_i     (target_y_q),
-      .offset_i('0),
-      .valid_o (target_valid),
-      .mag_o   (target_mag),
-      .angle_o (target_angle),
-      .delta_o (target_delta)
-  );
-
-  nrc_cordic #(
-      .InWidth(TapInWidth)
-  ) u_taps_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (vectors_valid_q),
-      .x_i     (taps_x_q),
-      .y_i     (taps_y_q),
-      .offset_i('0),
-      .valid_o (taps_valid),
-      .mag_o   (taps_mag),
-      .angle_o (taps_angle),
-      .delta_o (taps_delta)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_base_q <= '0;
-      phase_req_q  <= '0;
-    end else begin
-      if (target_valid) begin
-        phase_base_q <= target_angle - taps_angle - EighthTurn;
+      if (aux_result_i) begin
+        second_result_q <= !second_result_q;
+        if (second_result_q) begin
+          phase_base_q <= target_angle_q - angle_i - EighthTurn;
+        end else begin
+          target_angle_q <= angle_i;
+        end
       end
       phase_req_q <= phase_base_q + phase_adj_i;
     end
   end
 
+  assign aux_valid_o = (requests_q != '0);
+  assign aux_x_o     = (requests_q == 2'd2) ? target_x_q : taps_x_q;
+  assign aux_y_o     = (requests_q == 2'd2) ? target_y_q : taps_y_q;
+
   // ===========================================================================
-  // Window history and run origin
+  // Settings of the search
   // ===========================================================================
-  // A window completes the preamble only when the W - 1 windows before it
-  // were hits, so every window is fitted as if it were the last one of a run
-  // that began W - 1 windows earlier. history_q holds the previous angles,
-  // newest first.
+  // n_L - n_c = 8 * (11 - D) + N * W / 2 samples
+  weights_t                        weights_q;
+  logic signed [    DistWidth-1:0] distance_q;
+  logic        [WinCountWidth-1:0] windows;
+
+  assign windows = (win_count_i < WinCountWidth'(2)) ? WinCountWidth'(2) : win_count_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weights_q  <= '0;
+      distance_q <= '0;
+    end else begin
+      weights_q <= Weights[windows];
+      distance_q <= (DistWidth'(CenterWords) - DistWidth'(delay_i)) * DistWidth'(8) +
+                    (DistWidth'(windows) << (win32_i ? 4 : 3));
+    end
+  end
+
+  // ===========================================================================
+  // Window history and origin
+  // ===========================================================================
+  // Every window is fitted as if it completed a run that began W - 1 windows
+  // earlier. history_q holds the previous angles, newest first.
   angle_t history_q[History];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,143 +231,171 @@ module nrc_acq_fit
     end
   end
 
-  // The correlator subtracts the origin in its last stage, which delta_i
-  // returns as d of the newest window.
-  assign origin_o = history_q[win_count_i-3'd2];
+  // The CORDIC subtracts the origin in its last stage and returns the newest
+  // window's d as delta_i.
+  assign origin_o = history_q[windows-WinCountWidth'(2)];
 
   // ===========================================================================
-  // Terms of the older windows, scaled ahead
+  // Sums of the older windows, ahead of the next one
   // ===========================================================================
-  // When a window arrives, the terms that the next one would need are formed
-  // and multiplied by their weights, so that the next window adds only its
-  // own term: S2*RW = sum(w_a*RW*d_a) + (W-1)*RW*d and S1*VW likewise.
-  angle_t by_age        [History];
-  angle_t next_origin;
-  diff_t  term          [Partial];
-  part_t  slope_term_q  [Partial];
-  part_t  mean_term_q   [Partial];
-  logic   terms_valid_q;
-  part_t  slope_part_q;
-  part_t  mean_part_q;
+  // For the fit of the next window, d of the window now at age a is taken
+  // against the angle now at age W - 2. With S1p = sum(d) and T = sum(a * d),
+  // S2 of the next fit is (W - 1) * d_new + (W - 3) * S1p - 2 * T. Windows
+  // are at least two cycles apart, which gives these sums two cycles.
+  angle_t                        by_age       [History];
+  angle_t                        next_origin;
+  diff_t                         diff_q       [Partial];
+  logic                          diff_valid_q;
+  logic signed [   SumWidth-1:0] sum_d;
+  logic signed [MomentWidth-1:0] moment_d;
+  logic signed [   SumWidth-1:0] sum_q;
+  logic signed [MomentWidth-1:0] moment_q;
 
   always_comb begin
     by_age[0] = angle_i;
     for (int age = 1; age < History; age++) begin
       by_age[age] = history_q[age-1];
     end
-    next_origin = by_age[win_count_i-3'd2];
+    next_origin = by_age[windows-WinCountWidth'(2)];
+
+    sum_d    = '0;
+    moment_d = '0;
     for (int age = 0; age < Partial; age++) begin
-      term[age] = '0;
-      if (age + 3 <= int'(win_count_i)) begin
-        term[age] = diff_t'(by_age[age] - next_origin);
-      end
+      sum_d += SumWidth'(diff_q[age]);
+      moment_d += MomentWidth'(diff_q[age]) * MomentWidth'(age);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      terms_valid_q <= 1'b0;
-      slope_part_q  <= '0;
-      mean_part_q   <= '0;
+      diff_valid_q <= 1'b0;
+      sum_q        <= '0;
+      moment_q     <= '0;
       for (int age = 0; age < Partial; age++) begin
-        slope_term_q[age] <= '0;
-        mean_term_q[age]  <= '0;
+        diff_q[age] <= '0;
       end
     end else begin
-      terms_valid_q <= window_valid_i;
+      diff_valid_q <= window_valid_i;
       if (window_valid_i) begin
         for (int age = 0; age < Partial; age++) begin
-          slope_term_q[age] <= PartWidth'(term[age]) * PartWidth'(term_slope_weight[age]);
-          mean_term_q[age]  <= PartWidth'(term[age]) * PartWidth'($signed({1'b0, mean_weight}));
+          diff_q[age] <= (age + 3 <= int'(windows)) ? diff_t'(by_age[age] - next_origin) : '0;
         end
       end
-      if (terms_valid_q) begin
-        slope_part_q <= (slope_term_q[0] + slope_term_q[1]) + (slope_term_q[2] + slope_term_q[3]);
-        mean_part_q  <= (mean_term_q[0] + mean_term_q[1]) + (mean_term_q[2] + mean_term_q[3]);
+      if (diff_valid_q) begin
+        sum_q    <= sum_d;
+        moment_q <= moment_d;
       end
     end
   end
 
   // ===========================================================================
-  // Slope sigma, mean and offset (c_E+6)
+  // Slope and mean sums (stage 1, c_E+9)
   // ===========================================================================
-  part_t  sigma_full;
-  angle_t mean_low;
-  diff_t  last_term;
-  sigma_t sigma_q;
-  angle_t mean_q;
+  diff_t  last_diff;
+  fit_t   slope_sum;
+  fit_t   mean_sum;
+  fit_t   slope_sum_q;
+  fit_t   mean_sum_q;
   angle_t offset_q;
+  logic   stage_1_q;
 
-  assign last_term = diff_t'(delta_i);
-  assign sigma_full = (slope_part_q + PartWidth'(last_term) * PartWidth'(last_slope_weight)) >>> 16;
-  assign mean_low = AngleWidth'((mean_part_q + PartWidth'(last_term) * PartWidth'($signed(
-      {1'b0, mean_weight}
-  ))) >>> 16);
+  assign last_diff = diff_t'(delta_i);
+  assign slope_sum = FitWidth'(last_diff) * FitWidth'(weights_q.newest) +
+                     FitWidth'(sum_q) * FitWidth'(weights_q.sum) +
+                     FitWidth'(moment_q) * FitWidth'(weights_q.moment);
+  assign mean_sum = (FitWidth'(last_diff) + FitWidth'(sum_q)) * FitWidth'(weights_q.mean);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sigma_q  <= '0;
-      mean_q   <= '0;
-      offset_q <= '0;
+      stage_1_q   <= 1'b0;
+      slope_sum_q <= '0;
+      mean_sum_q  <= '0;
+      offset_q    <= '0;
     end else begin
-      sigma_q  <= SigmaWidth'(sigma_full);
-      mean_q   <= mean_low;
-      offset_q <= phase_req_q - origin_o - load_theta_i;
+      stage_1_q   <= window_valid_i && detect_i;
+      slope_sum_q <= slope_sum;
+      mean_sum_q  <= mean_sum;
+      offset_q    <= phase_req_q - origin_o - load_theta_i;
     end
   end
 
   // ===========================================================================
-  // Phase error D and slope times squared step (c_E+7)
+  // Drift and slope times squared step (stage 2, c_E+10)
   // ===========================================================================
-  // rho = 4*D mod 2^16 needs only the low 14 bits of D
-  localparam int unsigned DriftWidth = SigmaWidth + DeltaWidth + 1;
+  logic        [SquareWidth-1:0] square_q;
+  sigma_t                        sigma;
+  angle_t                        mean;
+  logic signed [ DriftWidth-1:0] drift;
+  logic signed [  HeldWidth-1:0] held_offset;
+  logic signed [    StepWidth:0] base_offset_q;
+  logic                          stage_2_q;
+  angle_t                        centred_q;
+  angle_t                        drift_q;
+  logic signed [  HeldWidth-1:0] held_q;
+
   localparam int unsigned HighPartWidth = SigmaWidth + SquareWidth - SquareSplit + 1;
   localparam int unsigned LowPartWidth = SigmaWidth + SquareSplit + 1;
 
-  logic signed [   DriftWidth-1:0] drift;
-  angle_t                          drift_phase;
-  logic        [  SquareWidth-1:0] square_q;
   logic signed [HighPartWidth-1:0] high_part_q;
   logic signed [ LowPartWidth-1:0] low_part_q;
-  logic        [     RhoWidth-1:0] error_q;
 
-  assign drift = DriftWidth'(sigma_q) * DriftWidth'($signed({1'b0, centre_distance}));
-  assign drift_phase = AngleWidth'(drift >>> (win32_i ? 5 : 4));
+  assign sigma       = sigma_t'(slope_sum_q >>> 16);
+  assign mean        = angle_t'(mean_sum_q >>> 16);
+  assign drift       = DriftWidth'(sigma) * DriftWidth'(distance_q);
+  // H = ((B - S_z) << 8) + F
+  assign held_offset = (HeldWidth'(base_offset_q) <<< FreqShift) + HeldWidth'(freq_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_q     <= '0;
-      high_part_q <= '0;
-      low_part_q  <= '0;
+      base_offset_q <= '0;
+      stage_2_q     <= 1'b0;
+      centred_q     <= '0;
+      drift_q       <= '0;
+      held_q        <= '0;
+      high_part_q   <= '0;
+      low_part_q    <= '0;
     end else begin
-      error_q <= RhoWidth'(offset_q - mean_q - drift_phase);
-      high_part_q <= HighPartWidth'(sigma_q) * HighPartWidth'($signed(
+      base_offset_q <= $signed({1'b0, base_step_i}) - $signed({1'b0, zone_step_i});
+      stage_2_q <= stage_1_q;
+      centred_q <= offset_q - mean;
+      drift_q <= angle_t'(drift >>> (win32_i ? 5 : 4));
+      held_q <= held_offset;
+      high_part_q <= HighPartWidth'(sigma) * HighPartWidth'($signed(
           {1'b0, square_q[SquareWidth-1:SquareSplit]}
       ));
-      low_part_q <= LowPartWidth'(sigma_q) * LowPartWidth'($signed(
+      low_part_q <= LowPartWidth'(sigma) * LowPartWidth'($signed(
           {1'b0, square_q[SquareSplit-1:0]}
       ));
     end
   end
 
   // ===========================================================================
-  // P and dF (c_E+8)
+  // P, dF and the held test (stage 3, c_E+11)
   // ===========================================================================
   localparam int unsigned PhaseProductWidth = RhoWidth + StepWidth;
   localparam int unsigned FreqProductWidth = SigmaWidth + SquareWidth + 1;
 
+  logic        [         RhoWidth-1:0] rho;
   logic        [PhaseProductWidth-1:0] phase_product;
   logic        [                  4:0] freq_shift;
   logic signed [ FreqProductWidth-1:0] freq_bias;
   logic signed [ FreqProductWidth-1:0] freq_negated;
   logic signed [ FreqProductWidth-1:0] freq_scaled;
-  logic        [                  1:0] detect_q;
+  logic signed [     CompareWidth-1:0] measured;
+  logic signed [     CompareWidth-1:0] held_scaled;
+  logic signed [     CompareWidth-1:0] distance;
+  logic signed [     CompareWidth-1:0] tolerance;
+  logic                                in_tol;
+  logic        [        StepWidth-1:0] step_q;
   logic                                load_q;
   logic        [        StepWidth-1:0] phase_q;
-  logic signed [        FreqWidth-1:0] freq_add_q;
+  logic signed [        FreqWidth-1:0] freq_q;
+  logic                                in_tol_q;
 
+  // rho = 4*D mod 2^16 needs only the low 14 bits of D, and
   // P = (rho * S) >> 16 = (D[13:0] * S) >> 14
-  assign phase_product = PhaseProductWidth'(error_q) * PhaseProductWidth'(load_step_i);
+  assign rho = RhoWidth'(centred_q - drift_q);
+  assign phase_product = PhaseProductWidth'(rho) * PhaseProductWidth'(step_q);
 
   // dF = -(x >>> s) is taken as (-x + 2^s - 1) >>> s. With ~v = -v - 1 the
   // negated product is built from the inverted partial products and two
@@ -407,23 +406,58 @@ module nrc_acq_fit
                         FreqProductWidth'(~low_part_q) + freq_bias;
   assign freq_scaled = freq_negated >>> freq_shift;
 
+  // |H - dF| = |(x + (H << s)) >>> s|
+  assign measured = (CompareWidth'(high_part_q) <<< SquareSplit) + CompareWidth'(low_part_q);
+  assign held_scaled = CompareWidth'(held_q) <<< freq_shift;
+  assign distance = (measured + held_scaled) >>> freq_shift;
+  assign tolerance = CompareWidth'({freq_tol_i, 8'd0});
+  assign in_tol = (distance <= tolerance) && (distance >= -tolerance);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      detect_q   <= '0;
-      load_q     <= 1'b0;
-      phase_q    <= '0;
-      freq_add_q <= '0;
+      load_q   <= 1'b0;
+      phase_q  <= '0;
+      freq_q   <= '0;
+      in_tol_q <= 1'b0;
     end else begin
-      detect_q   <= {detect_q[0], window_valid_i && detect_i};
-      load_q     <= detect_q[1];
-      phase_q    <= StepWidth'(phase_product >> RhoWidth);
-      freq_add_q <= FreqWidth'(freq_scaled);
+      load_q   <= stage_2_q;
+      phase_q  <= StepWidth'(phase_product >> RhoWidth);
+      freq_q   <= FreqWidth'(freq_scaled);
+      in_tol_q <= in_tol;
     end
   end
 
-  assign load_o     = load_q;
-  assign phase_o    = phase_q;
-  assign freq_add_o = freq_add_q;
+  assign load_o   = load_q;
+  assign phase_o  = phase_q;
+  assign freq_o   = freq_q;
+  assign in_tol_o = in_tol_q;
+
+  // ===========================================================================
+  // Step of the load word
+  // ===========================================================================
+  // S = clamp(B + (F >>> 8)) follows the loop, and is held from the cycle
+  // before the load so that the NCO sees it settled.
+  localparam int unsigned StepSumWidth = StepWidth + 2;
+
+  logic signed [StepSumWidth-1:0] step_sum;
+
+  assign step_sum = StepSumWidth'($signed({1'b0, base_step_i})) + StepSumWidth'(freq_i >>> 8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= StepMin;
+    end else if (!stage_2_q) begin
+      if (step_sum < StepSumWidth'(StepMin)) begin
+        step_q <= StepMin;
+      end else if (step_sum > StepSumWidth'(StepMax)) begin
+        step_q <= StepMax;
+      end else begin
+        step_q <= StepWidth'(step_sum);
+      end
+    end
+  end
+
+  assign step_o = step_q;
 
   // ===========================================================================
   // Squared zone step
@@ -446,11 +480,11 @@ module nrc_acq_fit
       low_square_q  <= '0;
       square_q      <= '0;
     end else begin
-      high_square_q <= StepWidth'(base_step_i[StepWidth-1:HalfStep]) *
-                       StepWidth'(base_step_i[StepWidth-1:HalfStep]);
-      cross_q       <= StepWidth'(base_step_i[StepWidth-1:HalfStep]) *
-                       StepWidth'(base_step_i[HalfStep-1:0]);
-      low_square_q <= StepWidth'(base_step_i[HalfStep-1:0]) * StepWidth'(base_step_i[HalfStep-1:0]);
+      high_square_q <= StepWidth'(zone_step_i[StepWidth-1:HalfStep]) *
+                       StepWidth'(zone_step_i[StepWidth-1:HalfStep]);
+      cross_q       <= StepWidth'(zone_step_i[StepWidth-1:HalfStep]) *
+                       StepWidth'(zone_step_i[HalfStep-1:0]);
+      low_square_q <= StepWidth'(zone_step_i[HalfStep-1:0]) * StepWidth'(zone_step_i[HalfStep-1:0]);
       square_q <= SquareWidth'(full_square >> 20);
     end
   end
@@ -458,14 +492,13 @@ module nrc_acq_fit
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  // range checks on the words of a detecting window only
-  `NRC_ASSERT(WindowCountInRange_A, (win_count_i >= 3'd2) && (win_count_i <= 3'd6))
-  `NRC_ASSERT(SigmaFits_A,
-              !(window_valid_i && detect_i) || (sigma_full == PartWidth'(SigmaWidth'(sigma_full))))
+  `NRC_ASSERT(SigmaFits_A, !stage_1_q || (slope_sum_q >>> 16) == FitWidth'(sigma))
   `NRC_ASSERT(FreqAddFits_A,
-              !detect_q[1] || (freq_scaled == FreqProductWidth'(FreqWidth'(freq_scaled))))
+              !stage_2_q || (freq_scaled == FreqProductWidth'(FreqWidth'(freq_scaled))))
   `NRC_ASSERT(SquareFits_A, (full_square >> 20) < (1 << SquareWidth))
-  `NRC_ASSERT(PhaseBelowStep_A, !load_o || (phase_o < load_step_i))
-  `NRC_ASSERT(VectorsTogether_A, target_valid == taps_valid)
+  `NRC_ASSERT(PhaseBelowStep_A, !load_o || (phase_o < step_o))
+  `NRC_ASSERT(StepSettledForLoad_A, load_o |-> $stable(step_o))
+  `NRC_ASSERT(SumsReadyForNextWindow_A, !(window_valid_i && diff_valid_q))
+  `NRC_ASSERT(AuxRequestsBounded_A, requests_q <= 2'd2)
 
 endmodule

@@ -20,14 +20,22 @@ module nrc_correlator
     input  logic     [  TagWidth-1:0] tag_i,
     input  logic                      win32_i,
     input  logic     [ ToneWidth-1:0] tone_inc_i,
+    // words from the window's last word to the load word, 0 to 12
+    input  logic     [DelayWidth-1:0] load_lead_i,
     // DC-free samples of word w in cycle c_w+1
     /* verilator lint_off UNUSEDSIGNAL */
     input  xd_word_t                  xd_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // origin subtracted from the angle of a window ending in word E, in c_E+5
+    // another vector for the CORDIC, held until taken
+    input  logic                      aux_valid_i,
+    input  logic     [  MagWidth-1:0] aux_x_i,
+    input  logic     [  MagWidth-1:0] aux_y_i,
+    output logic                      aux_ready_o,
+    // origin subtracted from a window angle, in the cycle before the result
     input  logic     [AngleWidth-1:0] origin_i,
-    // window ending in word E, in cycle c_E+6
+    // results in order, a window ending in word E in cycle c_E+9
     output logic                      window_valid_o,
+    output logic                      aux_valid_o,
     output logic     [  MagWidth-1:0] mag_o,
     output logic     [AngleWidth-1:0] angle_o,
     output logic     [AngleWidth-1:0] delta_o,
@@ -44,9 +52,10 @@ module nrc_correlator
   localparam int unsigned ImageWidth = ImageSumWidth + 2;
   localparam int unsigned CleanWidth = WindowSumWidth + ImageWidth + 1;
   localparam int unsigned CleanShift = 12;
-  localparam int unsigned CordicDepth = 3;
-  localparam int unsigned OutputDelay = CordicDepth + 3;
-  localparam int unsigned LoadWords = 9;  // load word after the window's last word
+  localparam int unsigned LeadWidth = DelayWidth + 1;
+  localparam int unsigned PendingDepth = 8;
+  // the vector of a window ending in word E enters the CORDIC in cycle c_E+3
+  localparam int unsigned VectorLead = 3;
 
   localparam logic [TableIndexWidth-1:0] QuarterTurn = TableIndexWidth'(ToneEntries / 4);
   localparam logic signed [MagWidth-1:0] CleanMax = {1'b0, {(MagWidth - 1) {1'b1}}};
@@ -64,9 +73,10 @@ module nrc_correlator
   typedef logic signed [CleanWidth-1:0] clean_t;
 
   typedef struct packed {
-    logic valid;
-    logic window_first;
-    logic window_last;
+    logic                valid;
+    logic                window_first;
+    logic                window_last;
+    logic [TagWidth-1:0] tag;
   } control_t;
 
   function automatic logic signed [MagWidth-1:0] sat_clean(clean_t value);
@@ -246,7 +256,8 @@ module nrc_correlator
       control_1_q <= '{
           valid: word_valid_i,
           window_first: window_first_i,
-          window_last: window_last_i
+          window_last: window_last_i,
+          tag: tag_i
       };
       real_word_q <= real_word;
       imag_word_q <= imag_word;
@@ -258,13 +269,14 @@ module nrc_correlator
   // Window sum and image removal
   // ===========================================================================
   // The imaginary part takes the sine products with a minus sign.
-  window_sum_t real_sum_q;
-  window_sum_t imag_sum_q;
-  window_sum_t real_sum;
-  window_sum_t imag_sum;
-  logic        clean_valid_q;
-  clean_t      clean_re_q;
-  clean_t      clean_im_q;
+  window_sum_t                real_sum_q;
+  window_sum_t                imag_sum_q;
+  window_sum_t                real_sum;
+  window_sum_t                imag_sum;
+  logic                       clean_valid_q;
+  logic        [TagWidth-1:0] control_3_tag_q;
+  clean_t                     clean_re_q;
+  clean_t                     clean_im_q;
 
   always_comb begin
     real_sum = WindowSumWidth'(real_word_q);
@@ -280,6 +292,7 @@ module nrc_correlator
       real_sum_q    <= '0;
       imag_sum_q    <= '0;
       clean_valid_q <= 1'b0;
+      control_3_tag_q <= '0;
       clean_re_q    <= '0;
       clean_im_q    <= '0;
     end else begin
@@ -288,6 +301,7 @@ module nrc_correlator
         imag_sum_q <= imag_sum;
       end
       clean_valid_q <= control_2_q.valid && control_2_q.window_last;
+      control_3_tag_q <= control_2_q.tag;
       clean_re_q    <= CleanWidth'(image_11_q) * CleanWidth'(real_sum) +
                        CleanWidth'(image_12_q) * CleanWidth'(imag_sum);
       clean_im_q    <= CleanWidth'(image_12_q) * CleanWidth'(real_sum) +
@@ -298,22 +312,43 @@ module nrc_correlator
   // ===========================================================================
   // Magnitude and angle
   // ===========================================================================
-  logic                  cordic_valid;
+  // Windows have the CORDIC first. An aux vector waits for a free cycle, and
+  // a FIFO carries each vector's tag and load phase to its result.
+  typedef struct packed {
+    logic                  aux;
+    logic [TagWidth-1:0]   tag;
+    logic [AngleWidth-1:0] theta;
+  } pending_t;
+
+  logic                                     vector_valid;
+  logic signed [              MagWidth-1:0] vector_x;
+  logic signed [              MagWidth-1:0] vector_y;
+  logic                                     cordic_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  MagWidth+1:0] cordic_mag;
+  logic        [              MagWidth+1:0] cordic_mag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [AngleWidth-1:0] theta_delay_q[OutputDelay];
-  logic [  TagWidth-1:0] tag_delay_q  [OutputDelay];
-  logic [AngleWidth-1:0] load_theta;
+  phase_t                                   lead_step_q;
+  logic signed [               LeadWidth:0] lead_words;
+  logic        [            AngleWidth-1:0] load_theta;
+  pending_t                                 pending_in;
+  pending_t                                 pending_out;
+  logic                                     pending_empty;
+  logic                                     pending_full;
+  logic        [$clog2(PendingDepth+1)-1:0] pending_count;
+
+  assign aux_ready_o  = !clean_valid_q;
+  assign vector_valid = clean_valid_q || aux_valid_i;
+  assign vector_x     = clean_valid_q ? sat_clean(clean_re_q) : $signed(aux_x_i);
+  assign vector_y     = clean_valid_q ? sat_clean(clean_im_q) : $signed(aux_y_i);
 
   nrc_cordic #(
       .InWidth(MagWidth)
   ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (clean_valid_q),
-      .x_i     (sat_clean(clean_re_q)),
-      .y_i     (sat_clean(clean_im_q)),
+      .valid_i (vector_valid),
+      .x_i     (vector_x),
+      .y_i     (vector_y),
       .offset_i(origin_i),
       .valid_o (cordic_valid),
       .mag_o   (cordic_mag),
@@ -321,30 +356,41 @@ module nrc_correlator
       .delta_o (delta_o)
   );
 
-  // reference phase at lane 0 of the load word
-  assign load_theta = AngleWidth'((word_phase_q + phase_t'(LoadWords) * word_step) >>
-                                  (ToneWidth - AngleWidth));
+  // reference phase at lane 0 of the load word, from the phase of word E+3
+  assign lead_words = $signed({2'b00, load_lead_i}) - (LeadWidth + 1)'(VectorLead);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int stage = 0; stage < OutputDelay; stage++) begin
-        theta_delay_q[stage] <= '0;
-        tag_delay_q[stage]   <= '0;
-      end
+      lead_step_q <= '0;
     end else begin
-      theta_delay_q[0] <= load_theta;
-      tag_delay_q[0]   <= tag_i;
-      for (int stage = 1; stage < OutputDelay; stage++) begin
-        theta_delay_q[stage] <= theta_delay_q[stage-1];
-        tag_delay_q[stage]   <= tag_delay_q[stage-1];
-      end
+      lead_step_q <= phase_t'(lead_words) * word_step;
     end
   end
 
-  assign window_valid_o = cordic_valid;
+  assign load_theta = AngleWidth'((word_phase_q + lead_step_q) >> (ToneWidth - AngleWidth));
+
+  assign pending_in = '{aux: !clean_valid_q, tag: control_3_tag_q, theta: load_theta};
+
+  nrc_fifo #(
+      .Width($bits(pending_t)),
+      .Depth(PendingDepth)
+  ) u_pending (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (vector_valid),
+      .data_i (pending_in),
+      .pop_i  (cordic_valid),
+      .data_o (pending_out),
+      .empty_o(pending_empty),
+      .full_o (pending_full),
+      .count_o(pending_count)
+  );
+
+  assign window_valid_o = cordic_valid && !pending_out.aux;
+  assign aux_valid_o    = cordic_valid && pending_out.aux;
   assign mag_o          = MagWidth'(cordic_mag);
-  assign load_theta_o   = theta_delay_q[OutputDelay-1];
-  assign tag_o          = tag_delay_q[OutputDelay-1];
+  assign load_theta_o   = pending_out.theta;
+  assign tag_o          = pending_out.tag;
 
   // ===========================================================================
   // Assertions
@@ -352,5 +398,8 @@ module nrc_correlator
   `NRC_ASSERT(WindowOfTwoWords_A,
               !(control_2_q.valid && control_2_q.window_last && control_2_q.window_first))
   `NRC_ASSERT(MagnitudeFits_A, !cordic_valid || (cordic_mag[MagWidth+1:MagWidth] == '0))
+  `NRC_ASSERT(ResultHasTag_A, !cordic_valid || !pending_empty)
+  `NRC_ASSERT(TagRoom_A, !(vector_valid && pending_full))
+  `NRC_ASSERT(TagsWithinLatency_A, pending_count <= ($bits(pending_count))'(PendingDepth - 1))
 
 endmodule

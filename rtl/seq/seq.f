@@ -1,6 +1,10 @@
 rtl/seq/nrc_tone_table_pkg.sv
+rtl/seq/nrc_acq_pkg.sv
 rtl/seq/nrc_correlator.sv
 rtl/seq/nrc_acq_fit.sv
+rtl/seq/nrc_acq_front.sv
+rtl/seq/nrc_acq_slot.sv
+rtl/seq/nrc_acq_queue.sv
 rtl/seq/nrc_acq.sv
 rtl/seq/nrc_sync_search.sv
 rtl/seq/nrc_framer.sv

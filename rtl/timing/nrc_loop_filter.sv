@@ -78,7 +78,8 @@ module nrc_loop_filter
   // Frequency integrator (e9)
   // ===========================================================================
   // A load lands only on a word whose own term is zero, so one adder serves
-  // both. A clear wins over a term landing in the same cycle.
+  // both. A clear wins over a term landing in the same cycle, and a clear with
+  // a load sets the integrator to the load value.
   logic signed [FreqWidth-1:0] freq_q;
   logic signed [FreqWidth-1:0] addend;
   logic signed [  FreqWidth:0] freq_sum;
@@ -86,15 +87,16 @@ module nrc_loop_filter
   logic                        freq_under;
   logic signed [FreqWidth-1:0] freq_d;
 
-  assign addend     = freq_add_valid_i ? freq_add_i : FreqWidth'(integ_q);
-  assign freq_sum   = (FreqWidth + 1)'(freq_q) + (FreqWidth + 1)'(addend);
+  logic signed [FreqWidth-1:0] freq_base;
+
+  assign freq_base  = freq_clear_i ? '0 : freq_q;
+  assign addend     = freq_add_valid_i ? freq_add_i : (freq_clear_i ? '0 : FreqWidth'(integ_q));
+  assign freq_sum   = (FreqWidth + 1)'(freq_base) + (FreqWidth + 1)'(addend);
   assign freq_over  = freq_sum > (FreqWidth + 1)'(FreqMax);
   assign freq_under = freq_sum < (FreqWidth + 1)'(FreqMin);
 
   always_comb begin
-    if (freq_clear_i) begin
-      freq_d = '0;
-    end else if (freq_over) begin
+    if (freq_over) begin
       freq_d = FreqMax;
     end else if (freq_under) begin
       freq_d = FreqMin;
@@ -136,13 +138,12 @@ module nrc_loop_filter
   logic      [StepWidth-1:0] step_sum;
   logic      [StepWidth-1:0] step_over;
   logic      [StepWidth-1:0] step_under;
-  logic      [StepWidth-1:0] step_clear;
   logic      [StepWidth-1:0] step_d;
   logic      [StepWidth-1:0] step_q;
 
-  assign low_sum = {1'b0, freq_q[FreqShift-1:0]} + {1'b0, addend[FreqShift-1:0]};
+  assign low_sum = {1'b0, freq_base[FreqShift-1:0]} + {1'b0, addend[FreqShift-1:0]};
   assign base_prop = raw_step_t'($signed({1'b0, base_step_i})) + raw_step_t'(prop_q);
-  assign raw_sum    = base_prop + raw_step_t'(freq_q >>> FreqShift) +
+  assign raw_sum    = base_prop + raw_step_t'(freq_base >>> FreqShift) +
       raw_step_t'(addend >>> FreqShift) + raw_step_t'($signed(
       {1'b0, low_sum[FreqShift]}
   ));
@@ -150,12 +151,8 @@ module nrc_loop_filter
   assign step_sum = clamp_step(raw_sum);
   assign step_over = clamp_step(base_prop + raw_step_t'(FreqMax >>> FreqShift));
   assign step_under = clamp_step(base_prop + raw_step_t'(FreqMin >>> FreqShift));
-  assign step_clear = clamp_step(base_prop);
-
   always_comb begin
-    if (freq_clear_i) begin
-      step_d = step_clear;
-    end else if (freq_over) begin
+    if (freq_over) begin
       step_d = step_over;
     end else if (freq_under) begin
       step_d = step_under;
@@ -182,10 +179,9 @@ module nrc_loop_filter
   assign freq_high = StepWidth'(freq_d >>> FreqShift);
 
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
-  `NRC_ASSERT(
-      SplitStepMatchesSum_A,
-      freq_clear_i || freq_over || freq_under || raw_sum == base_prop + raw_step_t'(freq_high))
-  `NRC_ASSUME(ClearApartFromLoad_M, !(freq_clear_i && freq_add_valid_i))
+  `NRC_ASSERT(SplitStepMatchesSum_A,
+              freq_over || freq_under || raw_sum == base_prop + raw_step_t'(freq_high))
+  `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
   `NRC_ASSUME(LoadOnQuietWord_M, !freq_add_valid_i || integ_q == '0)
 
 endmodule

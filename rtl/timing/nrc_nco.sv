@@ -12,6 +12,8 @@ module nrc_nco
     // word in flight and its loop state
     input  sideband_t                   sb_i,
     input  loop_state_e                 loop_i,
+    // preset mode keeps the step of the last load
+    input  logic                        hold_i,
     // load
     input  logic                        load_i,
     input  logic        [StepWidth-1:0] load_phase_i,
@@ -100,7 +102,7 @@ module nrc_nco
 
   assign load           = running_q && load_i;
   assign phase_used     = load ? load_phase_i : phase_q;
-  assign step_used      = load ? load_step_q : step_i;
+  assign step_used      = load ? load_step_q : (hold_i ? step_q : step_i);
   assign multiples_used = step_multiples(step_used);
 
   always_comb begin
@@ -215,8 +217,9 @@ module nrc_nco
   `NRC_ASSERT(OutputCountAtMostLanes_A, nco_q.count <= lane_count_t'(Lanes))
   `NRC_ASSUME(LoadStepSettled_M, load |-> load_step_i == $past(load_step_i))
   `NRC_ASSUME(LoadPhaseBelowStep_M, load |-> load_phase_i < load_step_q)
-  `NRC_ASSUME(LoopStepInRange_M, !running_q || (step_i >= StepMin && step_i <= StepMax))
+  `NRC_ASSUME(LoopStepInRange_M, !running_q || hold_i || (step_i >= StepMin && step_i <= StepMax))
   `NRC_ASSUME(LoopStateKnown_M, loop_i != LoopRsvd)
+  `NRC_ASSERT(HeldStepKept_A, (running_q && hold_i && !load) |=> $stable(step_q))
   `NRC_COVER(LoadTaken_C, load)
   `NRC_COVER(FullWord_C, running_q && count == lane_count_t'(Lanes))
 

@@ -1,0 +1,515 @@
+// =============================================================================
+// nrc_acq_front.sv : attempt starts and preamble search on captured words
+// =============================================================================
+
+`include "nrc_assert.svh"
+
+module nrc_acq_front
+  import nrc_pkg::*;
+  import nrc_acq_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // captured word w in cycle c_w, its DC-free samples in c_w+1
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sideband_t                    sb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  xd_word_t                     xd_word_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                         cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // room for a whole attempt in the event queue
+    input  logic                         room_i,
+    // delay in use and the slot side taking a start
+    input  logic        [DelayWidth-1:0] delay_i,
+    input  logic                         slot_start_i,
+    // loop state ahead of a load
+    input  logic        [ StepWidth-1:0] base_step_i,
+    input  logic signed [ FreqWidth-1:0] freq_i,
+    // packets
+    input  logic                         packet_done_i,
+    input  logic                         packet_bad_i,
+    // start on word w, the tag of every word and the settings for the slot side
+    output logic                         start_o,
+    output word_tag_t                    tag_o,
+    output attempt_t                     attempt_o,
+    // gain
+    output logic                         vga_load_o,
+    output logic                         tone_err_valid_o,
+    output logic signed [          15:0] tone_err_o,
+    // search outcome and fit, in the cycle of the load slot
+    output outcome_t                     outcome_o,
+    output fit_result_t                  fit_o,
+    output logic                         freq_valid_o
+);
+
+  localparam int unsigned ProductWidth = StepWidth + PresetWidth;
+  localparam int unsigned StepSumWidth = StepWidth + 2;
+  localparam int unsigned Epochs = 1 << EpochWidth;
+  localparam int unsigned RunWidth = WinCountWidth;
+  localparam int unsigned ToneErrWidth = 16;
+  localparam int unsigned ToneDiffWidth = MagWidth + 1;
+  localparam int unsigned ToneProductWidth = ToneDiffWidth + 9;
+  localparam int unsigned OutcomeDelay = 3;  // window result in c_E+9, load slot E+12
+
+  typedef enum logic [2:0] {
+    FrontIdle   = 3'd0,
+    FrontSearch = 3'd1,
+    FrontWait   = 3'd2,  // last window fed, outcome pending
+    FrontRun    = 3'd3,  // found, or preset mode
+    FrontWedge  = 3'd4,
+    FrontDone   = 3'd5   // timed out, waiting for the read gate to fall
+  } front_state_e;
+
+  typedef struct packed {
+    logic [EpochWidth-1:0]     epoch;
+    logic [AttemptIdWidth-1:0] attempt;
+    logic                      timeout;
+  } window_tag_t;
+
+  function automatic logic [StepWidth-1:0] clamp_step(logic signed [StepSumWidth-1:0] step);
+    if (step < $signed(StepSumWidth'(StepMin))) begin
+      return StepMin;
+    end else if (step > $signed(StepSumWidth'(StepMax))) begin
+      return StepMax;
+    end
+    return StepWidth'(step);
+  endfunction
+
+  function automatic logic [WinCountWidth-1:0] window_count(logic [WinCountWidth-1:0] count);
+    return (count < WinCountWidth'(2)) ? WinCountWidth'(2) : count;
+  endfunction
+
+  // ===========================================================================
+  // Zone step and preset phase
+  // ===========================================================================
+  logic [  StepWidth-1:0] zone_step_q;
+  logic [PresetWidth-1:0] phase_preset_q;
+  logic [  StepWidth-1:0] load_phase_d;
+  logic [  StepWidth-1:0] load_step_q;
+  logic [PresetWidth-1:0] load_preset_q;
+  logic [  StepWidth-1:0] load_phase_q;
+  logic                   load_changed_q;
+
+  // Clamp before the multiply so that the preset phase stays below the step
+  assign load_phase_d = StepWidth'((ProductWidth'(phase_preset_q) * ProductWidth'(zone_step_q)) >>
+                                   PresetWidth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_step_q    <= StepMin;
+      phase_preset_q <= '0;
+      load_step_q    <= StepMin;
+      load_preset_q  <= '0;
+      load_phase_q   <= '0;
+      load_changed_q <= 1'b0;
+    end else begin
+      zone_step_q    <= clamp_step(StepSumWidth'(cfg_i.zone_step));
+      phase_preset_q <= cfg_i.phase_preset;
+      load_step_q    <= zone_step_q;
+      load_preset_q  <= phase_preset_q;
+      load_phase_q   <= load_phase_d;
+      load_changed_q <= (zone_step_q != load_step_q) || (phase_preset_q != load_preset_q);
+    end
+  end
+
+  // ===========================================================================
+  // Frequency-valid flag
+  // ===========================================================================
+  logic [ZoneWidth-1:0] zone_q;
+  logic                 freq_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_q       <= '0;
+      freq_valid_q <= 1'b0;
+    end else begin
+      zone_q <= cfg_i.zone;
+      if (cfg_i.zone != zone_q) begin
+        freq_valid_q <= 1'b0;
+      end else if (packet_done_i) begin
+        freq_valid_q <= !packet_bad_i;
+      end
+    end
+  end
+
+  assign freq_valid_o = freq_valid_q;
+
+  // ===========================================================================
+  // Window results
+  // ===========================================================================
+  logic                              window_valid;
+  logic         [      MagWidth-1:0] window_mag;
+  window_tag_t                       window_tag;
+  front_state_e                      state_q;
+  logic         [    EpochWidth-1:0] epoch_q;
+  logic         [AttemptIdWidth-1:0] attempt_q;
+  logic         [      RunWidth-1:0] run_q;
+  logic         [        Epochs-1:0] detected_q;
+  logic         [ WinCountWidth-1:0] win_count_q;
+  logic                              window_live;
+  logic                              hit;
+  logic                              detect;
+  logic                              timeout;
+
+  assign window_live = window_valid && (window_tag.epoch == epoch_q);
+  assign hit = window_mag >= cfg_i.zone_pre_thresh;
+  assign detect      = window_live && hit && !detected_q[epoch_q] &&
+                       (run_q == RunWidth'(win_count_q - 1'b1));
+  assign timeout = window_valid && window_tag.timeout && !detect && !detected_q[window_tag.epoch];
+
+  // ===========================================================================
+  // Attempt decision
+  // ===========================================================================
+  logic                             armed_q;
+  logic                             preset_q;
+  logic                             split_used_q;
+  logic                             win32_q;
+  logic         [    ToneWidth-1:0] tone_inc_q;
+  logic         [WinCountWidth-1:0] res_count_q;
+  attempt_t                         attempt_q_settings;
+  logic                             in_flight_q;
+  logic                             read_low;
+  logic                             servo_high;
+  logic                             can_split;
+  logic                             start;
+  logic                             fresh;
+  logic                             search_entry;
+  logic                             feed;
+  logic                             timeout_window;
+  front_state_e                     state_d;
+  attempt_t                         attempt_live;
+
+  assign read_low = !sb_i.read_gate;
+  assign servo_high = sb_i.servo_gate;
+  assign can_split  = !split_used_q && (attempt_q_settings.split_bits != '0) &&
+                      (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
+
+  // A read-gate fall ends any attempt, so a start needs only the armed flag.
+  // The NCO registers the load step one cycle ahead, so a start waits one
+  // word when the load values have just changed.
+  assign start = armed_q && sb_i.read_gate && !servo_high && room_i && !load_changed_q;
+  assign fresh = cfg_i.preset_on_read || !freq_valid_q;
+
+  always_comb begin
+    state_d      = state_q;
+    search_entry = 1'b0;
+
+    if (start) begin
+      state_d      = cfg_i.preset_mode ? FrontRun : FrontSearch;
+      search_entry = !cfg_i.preset_mode;
+    end else begin
+      unique case (state_q)
+        FrontSearch, FrontWait, FrontRun: begin
+          if (read_low) begin
+            state_d = FrontIdle;
+          end else if (servo_high) begin
+            state_d = can_split ? FrontWedge : FrontIdle;
+          end
+        end
+        FrontWedge: begin
+          if (read_low) begin
+            state_d = FrontIdle;
+          end else if (!servo_high) begin
+            state_d      = preset_q ? FrontRun : FrontSearch;
+            search_entry = !preset_q;
+          end
+        end
+        FrontDone: begin
+          if (read_low) begin
+            state_d = FrontIdle;
+          end
+        end
+        default: state_d = FrontIdle;
+      endcase
+
+      // search outcomes of this attempt
+      if (detect && (state_d inside {FrontSearch, FrontWait}) && !search_entry) begin
+        state_d = FrontRun;
+      end else if (timeout && (window_tag.attempt == attempt_q) && (state_d != FrontIdle)) begin
+        state_d = FrontDone;
+      end
+    end
+
+    if (feed && timeout_window && (state_d == FrontSearch)) begin
+      state_d = FrontWait;
+    end
+  end
+
+  // Settings for the slot side, latched while its start is still in the line
+  always_comb begin
+    attempt_live              = '0;
+    attempt_live.sector_bits  = cfg_i.sector_bits;
+    attempt_live.split_bits   = cfg_i.split_bits;
+    attempt_live.sync         = cfg_i.sync;
+    attempt_live.zone_step    = load_step_q;
+    attempt_live.preset_phase = load_phase_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q            <= FrontIdle;
+      armed_q            <= 1'b0;
+      preset_q           <= 1'b0;
+      split_used_q       <= 1'b0;
+      win32_q            <= 1'b0;
+      tone_inc_q         <= '0;
+      res_count_q        <= WinCountWidth'(2);
+      win_count_q        <= WinCountWidth'(2);
+      attempt_q_settings <= '0;
+      in_flight_q        <= 1'b0;
+      epoch_q            <= '0;
+      attempt_q          <= '0;
+    end else begin
+      state_q <= state_d;
+      armed_q <= (armed_q || read_low) && !start;
+
+      if (start) begin
+        preset_q           <= cfg_i.preset_mode;
+        split_used_q       <= 1'b0;
+        win32_q            <= cfg_i.zone_win32;
+        tone_inc_q         <= cfg_i.zone_tone_inc;
+        res_count_q        <= window_count(cfg_i.zone_res_count);
+        attempt_q_settings <= attempt_live;
+        attempt_q          <= attempt_q + 1'b1;
+      end
+      if ((state_q != FrontWedge) && (state_d == FrontWedge)) begin
+        split_used_q <= 1'b1;
+      end
+      if (search_entry) begin
+        epoch_q     <= epoch_q + 1'b1;
+        win_count_q <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
+      end
+
+      if (start) begin
+        in_flight_q <= 1'b1;
+      end else if (slot_start_i) begin
+        in_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  assign start_o    = start;
+  assign attempt_o  = in_flight_q ? attempt_q_settings : attempt_live;
+  assign vga_load_o = start && fresh;
+
+  always_comb begin
+    tag_o         = '0;
+    tag_o.start   = start;
+    tag_o.fresh   = fresh;
+    tag_o.preset  = cfg_i.preset_mode;
+    tag_o.epoch   = search_entry ? epoch_q + 1'b1 : epoch_q;
+    tag_o.attempt = start ? attempt_q + 1'b1 : attempt_q;
+  end
+
+  // ===========================================================================
+  // Windows of the search
+  // ===========================================================================
+  // The entry word may hold samples from before the preamble, so the first
+  // window starts with the word after it.
+  logic [1:0] win_pos_q;
+  logic [7:0] windows_done_q;
+  logic [7:0] window_limit;
+  logic       win_first;
+  logic       win_last;
+
+  assign feed = (state_q == FrontSearch) && !start && !search_entry && !read_low && !servo_high;
+  assign win_first = (win_pos_q == 2'd0);
+  assign win_last = (win_pos_q == (win32_q ? 2'd3 : 2'd1));
+  assign window_limit = (cfg_i.pre_timeout == '0) ? 8'd1 : cfg_i.pre_timeout;
+  assign timeout_window = win_last && ((windows_done_q + 8'd1) == window_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_pos_q      <= '0;
+      windows_done_q <= '0;
+      run_q          <= '0;
+      detected_q     <= '0;
+    end else begin
+      if (search_entry) begin
+        win_pos_q      <= '0;
+        windows_done_q <= '0;
+      end else if (feed) begin
+        win_pos_q <= win_last ? 2'd0 : win_pos_q + 2'd1;
+        if (win_last) begin
+          windows_done_q <= windows_done_q + 8'd1;
+        end
+      end
+
+      // A window counts only in the search phase that formed it
+      if (search_entry) begin
+        run_q                    <= '0;
+        detected_q[epoch_q+1'b1] <= 1'b0;
+      end else if (window_live && !hit) begin
+        run_q <= '0;
+      end else if (window_live && (run_q != '1)) begin
+        run_q <= run_q + 1'b1;
+      end
+      if (detect) begin
+        detected_q[epoch_q] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Correlator and fit
+  // ===========================================================================
+  logic                  aux_valid;
+  logic [  MagWidth-1:0] aux_x;
+  logic [  MagWidth-1:0] aux_y;
+  logic                  aux_ready;
+  logic                  aux_result;
+  logic [AngleWidth-1:0] window_angle;
+  logic [AngleWidth-1:0] window_delta;
+  logic [AngleWidth-1:0] window_theta;
+  logic [AngleWidth-1:0] origin;
+  logic                  fit_load;
+  logic [DelayWidth-1:0] load_lead;
+
+  assign load_lead = DelayWidth'(LoadLead) - delay_i;
+
+  nrc_correlator #(
+      .TagWidth($bits(window_tag_t))
+  ) u_correlator (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .word_valid_i  (feed),
+      .search_first_i(search_entry),
+      .window_first_i(win_first),
+      .window_last_i (win_last),
+      .tag_i         ({epoch_q, attempt_q, timeout_window}),
+      .win32_i       (win32_q),
+      .tone_inc_i    (tone_inc_q),
+      .load_lead_i   (load_lead),
+      .xd_word_i     (xd_word_i),
+      .aux_valid_i   (aux_valid),
+      .aux_x_i       (aux_x),
+      .aux_y_i       (aux_y),
+      .aux_ready_o   (aux_ready),
+      .origin_i      (origin),
+      .window_valid_o(window_valid),
+      .aux_valid_o   (aux_result),
+      .mag_o         (window_mag),
+      .angle_o       (window_angle),
+      .delta_o       (window_delta),
+      .load_theta_o  (window_theta),
+      .tag_o         (window_tag)
+  );
+
+  nrc_acq_fit u_fit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start && !cfg_i.preset_mode),
+      .target_coef_i (cfg_i.target.coef),
+      .taps_i        (cfg_i.eq_tap),
+      .phase_adj_i   (cfg_i.phase_adj),
+      .aux_valid_o   (aux_valid),
+      .aux_x_o       (aux_x),
+      .aux_y_o       (aux_y),
+      .aux_ready_i   (aux_ready),
+      .aux_result_i  (aux_result),
+      .win32_i       (win32_q),
+      .win_count_i   (win_count_q),
+      .delay_i       (delay_i),
+      .zone_step_i   (attempt_q_settings.zone_step),
+      .freq_tol_i    (cfg_i.freq_tol),
+      .base_step_i   (base_step_i),
+      .freq_i        (freq_i),
+      .origin_o      (origin),
+      .window_valid_i(window_valid),
+      .angle_i       (window_angle),
+      .delta_i       (window_delta),
+      .load_theta_i  (window_theta),
+      .detect_i      (detect),
+      .load_o        (fit_load),
+      .step_o        (fit_o.step),
+      .phase_o       (fit_o.phase),
+      .freq_o        (fit_o.freq),
+      .in_tol_o      (fit_o.in_tol)
+  );
+
+  // ===========================================================================
+  // Outcome at the load slot
+  // ===========================================================================
+  outcome_t outcome_q[OutcomeDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < OutcomeDelay; stage++) begin
+        outcome_q[stage] <= '0;
+      end
+    end else begin
+      outcome_q[0] <= '{
+          find: detect,
+          timeout: timeout,
+          epoch: window_tag.epoch,
+          attempt: window_tag.attempt,
+          mag: window_mag
+      };
+      for (int stage = 1; stage < OutcomeDelay; stage++) begin
+        outcome_q[stage] <= outcome_q[stage-1];
+      end
+    end
+  end
+
+  assign outcome_o = outcome_q[OutcomeDelay-1];
+
+  // ===========================================================================
+  // Tone gain in Search
+  // ===========================================================================
+  // A window updates the gain when its magnitude passes the threshold and no
+  // earlier window of its search completed the preamble. The update is
+  // presented in cycle c_E+11, so A takes it at the twelfth edge.
+  logic                               tone_window;
+  logic                               tone_1_q;
+  logic                               tone_2_q;
+  logic signed [ToneProductWidth-1:0] tone_product_q;
+  logic signed [ToneProductWidth-1:0] tone_term;
+  logic signed [    ToneErrWidth-1:0] tone_err_q;
+  logic signed [   ToneDiffWidth-1:0] tone_diff;
+  logic signed [                 8:0] tone_mant;
+
+  localparam logic signed [ToneProductWidth-1:0] ToneErrMax = (1 <<< (ToneErrWidth - 1)) - 1;
+  localparam logic signed [ToneProductWidth-1:0] ToneErrMin = -(1 <<< (ToneErrWidth - 1));
+
+  assign tone_window = window_valid && hit && !detected_q[window_tag.epoch] && cfg_i.agc_en;
+  assign tone_diff   = ToneDiffWidth'(cfg_i.zone_tone_target) - ToneDiffWidth'(window_mag);
+  assign tone_mant   = {1'b0, cfg_i.tone_gain.mant};
+  assign tone_term   = tone_product_q >>> cfg_i.tone_gain.exp;
+
+  // sat_16 of the term, compared before the negation so that the two are not
+  // on one path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tone_1_q       <= 1'b0;
+      tone_2_q       <= 1'b0;
+      tone_product_q <= '0;
+      tone_err_q     <= '0;
+    end else begin
+      tone_1_q       <= tone_window;
+      tone_2_q       <= tone_1_q;
+      tone_product_q <= ToneProductWidth'(tone_diff) * ToneProductWidth'(tone_mant);
+      if (tone_term < -ToneErrMax) begin
+        tone_err_q <= ToneErrWidth'(ToneErrMax);
+      end else if (tone_term > -ToneErrMin) begin
+        tone_err_q <= ToneErrWidth'(ToneErrMin);
+      end else begin
+        tone_err_q <= -ToneErrWidth'(tone_term);
+      end
+    end
+  end
+
+  assign tone_err_valid_o = tone_2_q;
+  assign tone_err_o       = tone_err_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `NRC_ASSERT(FitWithOutcome_A, fit_load == outcome_o.find)
+  `NRC_ASSERT(FindOrTimeout_A, !(detect && timeout))
+  `NRC_ASSERT(FeedOnlyInSearch_A, !feed || (state_q == FrontSearch))
+  `NRC_ASSERT(WindowCountInRange_A, (win_count_q >= WinCountWidth'(2)))
+  `NRC_ASSERT(OneToneUpdatePerWindow_A, !(tone_2_q && $past(tone_2_q)))
+  `NRC_ASSERT(EpochChangesAtEntry_A, (epoch_q != $past(epoch_q)) |-> $past(search_entry))
+
+endmodule

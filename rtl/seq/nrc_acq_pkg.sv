@@ -1,0 +1,53 @@
+// =============================================================================
+// nrc_acq_pkg.sv : types shared by the acquisition units
+// =============================================================================
+
+package nrc_acq_pkg;
+
+  import nrc_pkg::*;
+
+  localparam int unsigned EpochWidth = 3;  // search phases in flight
+  localparam int unsigned AttemptIdWidth = 3;  // attempts in flight
+  localparam int unsigned EventDepth = 16;
+  localparam int unsigned EventPorts = 3;  // events of one word
+  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
+  localparam int unsigned EventPushWidth = $clog2(EventPorts + 1);
+  localparam int unsigned AttemptEvents = 7;  // start, two finds, suspend, resume, lock, end
+  localparam int unsigned LoadLead = 12;  // slots from a window's last word to its load
+
+  // carried with each word through the delay line
+  typedef struct packed {
+    logic                      start;
+    logic                      fresh;    // the start loads the zone step
+    logic                      preset;
+    logic [EpochWidth-1:0]     epoch;
+    logic [AttemptIdWidth-1:0] attempt;
+  } word_tag_t;
+
+  // latched at an attempt start
+  typedef struct packed {
+    logic [SectorWidth-1:0] sector_bits;
+    logic [SectorWidth-1:0] split_bits;
+    sync_cfg_t              sync;
+    logic [StepWidth-1:0]   zone_step;     // clamped
+    logic [StepWidth-1:0]   preset_phase;  // (PHASE_PRESET * step) >> 16
+  } attempt_t;
+
+  // outcome of a search, in the cycle of its load slot
+  typedef struct packed {
+    logic                      find;
+    logic                      timeout;
+    logic [EpochWidth-1:0]     epoch;
+    logic [AttemptIdWidth-1:0] attempt;
+    logic [MagWidth-1:0]       mag;
+  } outcome_t;
+
+  // fit results for the load slot
+  typedef struct packed {
+    logic [StepWidth-1:0]        step;
+    logic [StepWidth-1:0]        phase;
+    logic signed [FreqWidth-1:0] freq;
+    logic                        in_tol;
+  } fit_result_t;
+
+endpackage

@@ -1,0 +1,451 @@
+// =============================================================================
+// nrc_acq_slot.sv : loop states, loads and events of words in slot order
+// =============================================================================
+
+`include "nrc_assert.svh"
+
+module nrc_acq_slot
+  import nrc_pkg::*;
+  import nrc_acq_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // word of slot t in cycle c_t
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sideband_t                         sb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_tag_t                         tag_i,
+    input  bit_index_t                        bit_count_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // settings of the attempt the slot side starts next, and a start in front
+    input  attempt_t                          attempt_i,
+    input  logic                              front_start_i,
+    // search outcome and fit of the load slot
+    input  outcome_t                          outcome_i,
+    input  fit_result_t                       fit_i,
+    // event queue
+    input  logic        [EventCountWidth-1:0] event_count_i,
+    output logic                              room_o,
+    output logic        [ EventPushWidth-1:0] push_count_o,
+    output seq_event_t  [     EventPorts-1:0] event_o,
+    // NCO
+    output loop_state_e                       loop_o,
+    output logic                              nco_load_o,
+    output logic        [      StepWidth-1:0] nco_phase_o,
+    output logic        [      StepWidth-1:0] nco_step_o,
+    // timing loop
+    output logic        [      StepWidth-1:0] base_step_o,
+    output logic                              freq_clear_o,
+    output logic                              freq_add_valid_o,
+    output logic signed [      FreqWidth-1:0] freq_add_o,
+    // loss of lock
+    input  logic                              lock_valid_i,
+    input  logic        [   LockDetWidth-1:0] lock_err_i,
+    // status
+    output logic                              start_o,
+    output logic                              attempt_o,
+    output acq_state_e                        state_o,
+    output logic        [      StepWidth-1:0] load_phase_o,
+    output logic        [       MagWidth-1:0] load_mag_o,
+    output logic                              load_held_o
+);
+
+  localparam int unsigned Candidates = 4;
+  localparam int unsigned LockDelay = 8;
+  localparam int unsigned LockSumWidth = 24;
+  localparam int unsigned ReserveWidth = EventCountWidth + 2;
+  localparam int unsigned PushedWidth = $clog2(AttemptEvents + 1);
+
+  localparam logic [StepWidth-1:0] StepReset = 24'h80_0000;
+
+  // ===========================================================================
+  // Attempt registers
+  // ===========================================================================
+  acq_state_e                   state_q;
+  acq_state_e                   state_d;
+  logic                         preset_q;
+  logic                         fresh_q;
+  logic                         resumed_q;
+  logic                         split_used_q;
+  logic       [SectorWidth-1:0] sector_bits_q;
+  logic       [SectorWidth-1:0] split_bits_q;
+  sync_cfg_t                    sync_q;
+  logic       [  StepWidth-1:0] zone_step_q;
+  logic       [  StepWidth-1:0] base_q;
+  bit_index_t                   acquire_end_q;
+  logic       [            1:0] load_age_q;
+  logic                         acquire_left;
+  logic                         open;
+
+  assign open         = (state_q != AcqIdle);
+  assign acquire_left = signed'(bit_count_i - acquire_end_q) < 0;
+
+  // ===========================================================================
+  // Word decision
+  // ===========================================================================
+  // Candidate events of one word, in queue order: loss of lock, the end of
+  // the open attempt, the word's own event and the found event of a preset
+  // start or resume.
+  typedef enum logic [1:0] {
+    SlotLock  = 2'd0,
+    SlotEnd   = 2'd1,
+    SlotMain  = 2'd2,
+    SlotFound = 2'd3
+  } candidate_e;
+
+  logic                         read_low;
+  logic                         servo_high;
+  logic                         gate_event;
+  logic                         can_split;
+  logic                         find;
+  logic                         timeout;
+  logic                         lock_pending_q;
+  logic        [Candidates-1:0] want;
+  event_kind_e                  main_kind;
+  cause_e                       end_cause;
+  logic                         close;
+  logic                         begin_attempt;
+  logic                         resume;
+  logic                         preset_load;
+  logic                         find_load;
+  logic                         held_load;
+
+  assign read_low   = !sb_i.read_gate;
+  assign servo_high = sb_i.servo_gate;
+  assign gate_event = read_low || servo_high;
+  assign can_split  = !split_used_q && (split_bits_q != '0) && (split_bits_q < sector_bits_q);
+  assign find       = outcome_i.find && (outcome_i.epoch == tag_i.epoch);
+  assign timeout    = outcome_i.timeout && (outcome_i.attempt == tag_i.attempt);
+  assign held_load  = resumed_q || (!fresh_q && fit_i.in_tol);
+
+  always_comb begin
+    state_d       = state_q;
+    want          = '0;
+    main_kind     = EvStart;
+    end_cause     = CauseReadEarly;
+    close         = 1'b0;
+    begin_attempt = 1'b0;
+    resume        = 1'b0;
+    preset_load   = 1'b0;
+    find_load     = 1'b0;
+
+    if (tag_i.start) begin
+      // The read-gate fall of an open attempt was skipped by a shorter delay
+      if (open) begin
+        want[SlotEnd] = 1'b1;
+        close         = 1'b1;
+      end
+      want[SlotMain]  = 1'b1;
+      want[SlotFound] = tag_i.preset;
+      begin_attempt   = 1'b1;
+      preset_load     = tag_i.preset;
+      state_d         = tag_i.preset ? AcqPreset : AcqSearch;
+    end else begin
+      unique case (state_q)
+        AcqIdle: ;
+
+        AcqWedge: begin
+          if (read_low || timeout) begin
+            want[SlotEnd] = 1'b1;
+            end_cause     = read_low ? CauseReadEarly : CauseNoPreamble;
+            close         = 1'b1;
+            state_d       = AcqIdle;
+          end else if (!servo_high) begin
+            want[SlotMain]  = 1'b1;
+            want[SlotFound] = preset_q;
+            main_kind       = EvResume;
+            resume          = 1'b1;
+            state_d         = preset_q ? AcqPreset : AcqSearch;
+          end
+        end
+
+        AcqPreset, AcqSearch, AcqLoad, AcqAcquire, AcqTrack: begin
+          if (gate_event && (read_low || !can_split)) begin
+            want[SlotEnd] = 1'b1;
+            end_cause     = read_low ? CauseReadEarly : CauseServoEarly;
+            close         = 1'b1;
+            state_d       = AcqIdle;
+          end else if (gate_event) begin
+            want[SlotMain] = 1'b1;
+            main_kind      = EvSuspend;
+            state_d        = AcqWedge;
+          end else if ((state_q == AcqSearch) && find) begin
+            want[SlotMain] = 1'b1;
+            main_kind      = EvFound;
+            find_load      = 1'b1;
+            state_d        = AcqLoad;
+          end else if ((state_q == AcqSearch) && timeout) begin
+            want[SlotEnd] = 1'b1;
+            end_cause     = CauseNoPreamble;
+            close         = 1'b1;
+            state_d       = AcqIdle;
+          end else if ((state_q == AcqLoad) && load_age_q[1]) begin
+            state_d = acquire_left ? AcqAcquire : AcqTrack;
+          end else if ((state_q == AcqAcquire) && !acquire_left) begin
+            state_d = AcqTrack;
+          end
+        end
+
+        default: state_d = AcqIdle;
+      endcase
+    end
+
+    // A loss of lock at the index of the end has no effect and is dropped
+    want[SlotLock] = lock_pending_q && open && !close;
+  end
+
+  always_comb begin
+    unique case (state_d)
+      AcqAcquire: loop_o = LoopAcquire;
+      AcqTrack:   loop_o = LoopTrack;
+      default:    loop_o = LoopOff;
+    endcase
+  end
+
+  // ===========================================================================
+  // Events in queue order
+  // ===========================================================================
+  seq_event_t candidate[Candidates];
+
+  always_comb begin
+    for (int slot = 0; slot < Candidates; slot++) begin
+      candidate[slot]       = '0;
+      candidate[slot].index = bit_count_i;
+    end
+    candidate[SlotLock].kind  = EvLock;
+    candidate[SlotEnd].kind   = EvEnd;
+    candidate[SlotEnd].cause  = end_cause;
+    candidate[SlotMain].kind  = main_kind;
+    candidate[SlotFound].kind = EvFound;
+    if (main_kind == EvStart) begin
+      candidate[SlotMain].sector_bits = attempt_i.sector_bits;
+      candidate[SlotMain].split_bits  = attempt_i.split_bits;
+      candidate[SlotMain].sync        = attempt_i.sync;
+    end else if (main_kind == EvResume) begin
+      candidate[SlotMain].sector_bits = sector_bits_q;
+      candidate[SlotMain].split_bits  = split_bits_q;
+      candidate[SlotMain].sync        = sync_q;
+    end
+  end
+
+  // the wanted candidates packed onto the ports in order
+  always_comb begin
+    logic [EventPushWidth-1:0] port;
+    port    = '0;
+    event_o = '0;
+    for (int slot = 0; slot < Candidates; slot++) begin
+      if (want[slot] && (port < EventPushWidth'(EventPorts))) begin
+        event_o[port] = candidate[slot];
+        port          = port + 1'b1;
+      end
+    end
+    push_count_o = port;
+  end
+
+  // ===========================================================================
+  // Event queue room
+  // ===========================================================================
+  // Each start in front reserves room for a whole attempt. An attempt that
+  // ends gives back what it did not use.
+  logic [ReserveWidth-1:0] reserved_q;
+  logic [ PushedWidth-1:0] pushed_q;
+  logic [ReserveWidth-1:0] release_count;
+
+  assign release_count = close ? ReserveWidth'(AttemptEvents) - ReserveWidth'(pushed_q) - 1'b1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      pushed_q   <= '0;
+    end else begin
+      reserved_q <= reserved_q + (front_start_i ? ReserveWidth'(AttemptEvents) : '0) -
+                    ReserveWidth'(push_count_o) - release_count;
+      if (begin_attempt) begin
+        pushed_q <= PushedWidth'(push_count_o) - PushedWidth'(close);
+      end else if (close) begin
+        pushed_q <= '0;
+      end else begin
+        pushed_q <= pushed_q + PushedWidth'(push_count_o);
+      end
+    end
+  end
+
+  assign room_o = (ReserveWidth'(event_count_i) + reserved_q) <=
+                  ReserveWidth'(EventDepth - AttemptEvents);
+
+  // ===========================================================================
+  // Loads, base step and integrator
+  // ===========================================================================
+  assign nco_load_o = preset_load || find_load;
+  assign nco_phase_o = preset_load ? attempt_i.preset_phase : fit_i.phase;
+  assign nco_step_o = (state_q == AcqSearch) ? fit_i.step : attempt_i.zone_step;
+  assign freq_clear_o = (begin_attempt && tag_i.fresh) || (find_load && !held_load);
+  assign freq_add_valid_o = find_load && !held_load;
+  assign freq_add_o = fit_i.freq;
+
+  always_comb begin
+    base_step_o = base_q;
+    if (begin_attempt && tag_i.fresh) begin
+      base_step_o = attempt_i.zone_step;
+    end else if (find_load && !held_load) begin
+      base_step_o = zone_step_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= AcqIdle;
+      preset_q      <= 1'b0;
+      fresh_q       <= 1'b0;
+      resumed_q     <= 1'b0;
+      split_used_q  <= 1'b0;
+      sector_bits_q <= '0;
+      split_bits_q  <= '0;
+      sync_q        <= '0;
+      zone_step_q   <= StepReset;
+      base_q        <= StepReset;
+      acquire_end_q <= '0;
+      load_age_q    <= '0;
+    end else begin
+      state_q    <= state_d;
+      base_q     <= base_step_o;
+      load_age_q <= {load_age_q[0], find_load};
+
+      if (begin_attempt) begin
+        preset_q      <= tag_i.preset;
+        fresh_q       <= tag_i.fresh;
+        resumed_q     <= 1'b0;
+        split_used_q  <= 1'b0;
+        sector_bits_q <= attempt_i.sector_bits;
+        split_bits_q  <= attempt_i.split_bits;
+        sync_q        <= attempt_i.sync;
+        zone_step_q   <= attempt_i.zone_step;
+      end
+      if (want[SlotMain] && (main_kind == EvSuspend)) begin
+        split_used_q <= 1'b1;
+      end
+      if (resume) begin
+        resumed_q <= 1'b1;
+      end
+      if (find_load) begin
+        acquire_end_q <= bit_count_i + IndexWidth'(cfg_i.acq_bits);
+      end
+    end
+  end
+
+  assign start_o   = begin_attempt;
+  assign attempt_o = open;
+  assign state_o   = state_q;
+
+  // ===========================================================================
+  // Loss of lock
+  // ===========================================================================
+  // A group starts with the first Track word of a search phase. Its marker is
+  // delayed to meet that word's slicer error, eight cycles later.
+  logic [   LockDelay-1:0] track_mark_q;
+  logic                    track_entry;
+  logic                    group_start;
+  logic                    lock_active_q;
+  logic [             7:0] group_words_q;
+  logic [LockSumWidth-1:0] group_sum_q;
+  logic [             7:0] group_words;
+  logic [LockSumWidth-1:0] group_sum;
+  logic                    group_full;
+  logic                    lock_fail;
+  logic                    lock_done_q;
+
+  assign track_entry = (state_d == AcqTrack) && (state_q != AcqTrack);
+  assign group_start = track_mark_q[LockDelay-1];
+  assign group_words = (group_start ? 8'd0 : group_words_q) + 8'd1;
+  assign group_sum = (group_start ? '0 : group_sum_q) + LockSumWidth'(lock_err_i);
+  assign group_full = (group_words == cfg_i.lock_words);
+  assign lock_fail   = (lock_active_q || group_start) && lock_valid_i && group_full &&
+                       (group_sum > cfg_i.lock_thresh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_mark_q   <= '0;
+      lock_active_q  <= 1'b0;
+      group_words_q  <= '0;
+      group_sum_q    <= '0;
+      lock_done_q    <= 1'b0;
+      lock_pending_q <= 1'b0;
+    end else begin
+      if (close) begin
+        track_mark_q <= '0;
+      end else begin
+        track_mark_q <= {track_mark_q[LockDelay-2:0], track_entry};
+      end
+
+      if (close || begin_attempt) begin
+        lock_active_q <= 1'b0;
+      end else if (group_start) begin
+        lock_active_q <= 1'b1;
+      end
+
+      if ((lock_active_q || group_start) && lock_valid_i && (cfg_i.lock_words != '0)) begin
+        group_words_q <= group_full ? 8'd0 : group_words;
+        group_sum_q   <= group_full ? '0 : group_sum;
+      end
+
+      if (begin_attempt) begin
+        lock_done_q <= 1'b0;
+      end else if (lock_fail) begin
+        lock_done_q <= 1'b1;
+      end
+
+      if (close || begin_attempt || want[SlotLock]) begin
+        lock_pending_q <= 1'b0;
+      end else if (lock_fail && !lock_done_q) begin
+        lock_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load status
+  // ===========================================================================
+  logic [StepWidth-1:0] load_phase_q;
+  logic [ MagWidth-1:0] load_mag_q;
+  logic                 load_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_phase_q <= '0;
+      load_mag_q   <= '0;
+      load_held_q  <= 1'b0;
+    end else begin
+      if (nco_load_o) begin
+        load_phase_q <= nco_phase_o;
+      end
+      if (find_load) begin
+        load_mag_q  <= outcome_i.mag;
+        load_held_q <= held_load;
+      end
+    end
+  end
+
+  assign load_phase_o = load_phase_q;
+  assign load_mag_o   = load_mag_q;
+  assign load_held_o  = load_held_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic [Candidates-1:0] want_count;
+
+  assign want_count = Candidates'(want[0]) + Candidates'(want[1]) + Candidates'(want[2]) +
+                      Candidates'(want[3]);
+
+  `NRC_ASSERT(EventsFitPorts_A, want_count <= Candidates'(EventPorts))
+  `NRC_ASSERT(QueueNeverOverfills_A,
+              (ReserveWidth'(event_count_i) + reserved_q) <= ReserveWidth'(EventDepth))
+  `NRC_ASSERT(LoadStepStable_A, nco_load_o |-> $stable(nco_step_o))
+  `NRC_ASSERT(LoadPhaseBelowStep_A, !nco_load_o || (nco_phase_o < nco_step_o))
+  `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
+  `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
+  `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
+
+endmodule
