@@ -7,13 +7,13 @@
 // =============================================================================
 class nrc_model_attempt;
 
-  longint        start;
+  longint        start        = -1;
   longint        stop         = -1;
   int            stop_cause   = CauseReadEarly;
   longint        suspend      = -1;
   longint        resume       = -1;
   longint        lock         = -1;
-  int            parts_found  = 0;
+  longint        found        [2] = '{-1, -1};
   longint        sector_bits;
   longint        split_bits;
   logic   [31:0] pattern;
@@ -32,6 +32,40 @@ class nrc_model_attempt;
     return split_bits > 0 && split_bits < sector_bits;
   endfunction
 
+  function int part_now();
+    return (resume >= 0) ? 1 : 0;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Event of the acquisition machine, applied in the slot of its word
+// =============================================================================
+typedef enum int {
+  SlotEnd,
+  SlotSuspend,
+  SlotResume,
+  SlotStart,
+  SlotLoad,
+  SlotTimeout
+} nrc_slot_kind_e;
+
+class nrc_slot_event;
+  longint           slot;
+  nrc_slot_kind_e   kind;
+  nrc_model_attempt attempt;
+  int               cause;
+  bit               preset;
+  bit               start_held;
+  // load
+  longint           word;
+  int               windows;
+  int unsigned      magnitude;
+  longint           sigma;
+  int               psi;
+  int               required;
+  int               rho;
+  longint           freq_measured;
 endclass
 
 // =============================================================================
@@ -40,6 +74,7 @@ endclass
 class nrc_model;
 
   localparam int History = 16;
+  localparam int Ring = 32;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -47,18 +82,34 @@ class nrc_model;
   logic             [31:0] regs[int unsigned];
 
   // ---------------------------------------------------------------------------
-  // Front end
+  // Front end, on the captured words
   // ---------------------------------------------------------------------------
   longint                  words;
+  int                      samples_captured    [ 8];
+  int                      dc;
+  int                      dc_back             [ 2];
+  int                      low_run;
+
+  // captured words with their sideband and DC estimate, by word mod Ring
+  int                      ring_samples        [Ring] [8];
+  bit                      ring_read_gate      [Ring];
+  bit                      ring_servo_gate     [Ring];
+  int                      ring_dc             [Ring];
+
+  // ---------------------------------------------------------------------------
+  // Delay line, and the words of the last three slots
+  // ---------------------------------------------------------------------------
+  int                      delay_used;
   int                      samples_now         [ 8];
   int                      samples_last        [ 8];
   int                      samples_older       [ 8];
-  int                      dc;
+  int                      dc_now;
   int                      dc_last;
-  int                      dc_back             [ 2];
+  longint                  slot_word_now;
+  longint                  slot_word_last;
 
   // ---------------------------------------------------------------------------
-  // NCO, word w positions and those of word w - 1 awaiting look-ahead
+  // NCO, slot t positions and those of slot t - 1 awaiting look-ahead
   // ---------------------------------------------------------------------------
   int unsigned             phase;
   int unsigned             step_word;
@@ -71,7 +122,7 @@ class nrc_model;
   int                      held_phase          [ 8];
 
   // ---------------------------------------------------------------------------
-  // Word w - 1 as stamped by the NCO
+  // Slot t - 1 as stamped by the NCO
   // ---------------------------------------------------------------------------
   int                      last_state;
   bit                      last_read_gate;
@@ -93,7 +144,8 @@ class nrc_model;
   int                      c_previous;
 
   // ---------------------------------------------------------------------------
-  // Timing and gain loops, per-word history indexed by word mod History
+  // Timing and gain loops, per-slot history indexed by slot mod History, and
+  // tone updates by captured word mod History
   // ---------------------------------------------------------------------------
   int unsigned             base;
   longint                  freq;
@@ -104,24 +156,24 @@ class nrc_model;
   longint                  word_gain_sum       [];
   longint                  word_prop           [];
   longint                  word_integ          [];
+  bit                      word_tone_hit       [];
   longint                  word_tone           [];
 
   // ---------------------------------------------------------------------------
-  // Acquisition
+  // Acquisition machine on the captured words
   // ---------------------------------------------------------------------------
-  int                      acq_state;
-  nrc_model_attempt        current;
+  nrc_model_attempt        acq_attempt;
+  bit                      acq_wedge;
+  bit                      acq_suspended;
+  bit                      acq_timed_out;
+  bit                      searching;
+  int                      search_count;
   bit                      armed;
   bit                      freq_valid;
   bit                      start_held;
   int                      required;
-
-  // changes that apply after the NCO has used the old values
-  bit                      base_pending;
-  int unsigned             base_next;
-  bit                      freq_clear_pending;
-  longint                  freq_add_pending;
   bit                      gain_load_pending;
+  nrc_slot_event           slot_events         [ $];
 
   // correlator
   longint                  search_sample;
@@ -137,16 +189,23 @@ class nrc_model;
   longint                  first_history       [ $];
   int unsigned             magnitude_last;
 
+  // ---------------------------------------------------------------------------
+  // Acquisition state of the slots
+  // ---------------------------------------------------------------------------
+  int                      acq_state;
+  nrc_model_attempt        current;
+  bit                      current_held;
+
+  // changes that apply after the NCO has used the old values
+  bit                      base_pending;
+  int unsigned             base_next;
+  bit                      freq_set_pending;
+  longint                  freq_next;
+
   // load
-  longint                  load_word;
-  longint                  acquire_word;
-  int                      load_rho;
-  longint                  load_freq_add;
-  longint                  load_sigma;
-  int                      load_psi;
-  int unsigned             load_magnitude;
-  int                      load_windows;
+  longint                  acquire_slot;
   longint                  acq_end;
+  bit                      last_load_held;
   int unsigned             last_load_phase;
   int unsigned             last_load_magnitude;
   nrc_load_t               loads               [ $];
@@ -189,7 +248,7 @@ class nrc_model;
   nrc_exp_beat_t    beats         [$];
 
   // ---------------------------------------------------------------------------
-  // Optional traces, per bit and per word, in order
+  // Optional traces, per bit and per slot, in order
   // ---------------------------------------------------------------------------
   bit               trace_enable;
   int               trace_y       [$];
@@ -217,10 +276,24 @@ class nrc_model;
     regs[AddrLockWords]   = 32'd32;
     regs[AddrLockThresh]  = 32'h00FF_FFFF;
     regs[AddrPhaseAdj]    = 32'h0;
+    regs[AddrFreqTol]     = 32'd4096;
+    regs[AddrEqCtrl]      = 32'h0000_0403;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
+    regs[AddrSvCtrl]   = 32'h0;
+    regs[AddrSvPeriod] = 32'h0;
+    regs[AddrSvPhaseK] = 32'h0;
+    regs[AddrSvBurstK] = 32'h0;
+    for (int k = 0; k < 4; k++) begin
+      regs[AddrSvMark+4*k]  = 32'h0;
+      regs[AddrSvBurst+4*k] = 32'h0;
+    end
+    for (int n = 0; n < 16; n++) begin
+      regs[AddrSvWeight+4*n]   = 32'h0;
+      regs[AddrSvTemplate+4*n] = 32'h0;
+    end
     for (int z = 0; z < Zones; z++) begin
       regs[zone_addr(AddrZoneStep, z)]   = zone_step_reset(z);
-      regs[zone_addr(AddrZoneCfg, z)]    = 32'h0000_3080;
+      regs[zone_addr(AddrZoneCfg, z)]    = zone_cfg_reset(z);
       regs[zone_addr(AddrZoneTone, z)]   = 32'(16 + z) << 17;
       regs[zone_addr(AddrZoneAcq, z)]    = 32'h0;
       regs[zone_addr(AddrZoneTrk, z)]    = 32'h0;
@@ -229,14 +302,27 @@ class nrc_model;
     end
 
     words = 0;
+    foreach (samples_captured[k]) samples_captured[k] = 0;
+    dc = 0;
+    dc_back = '{0, 0};
+    low_run = 0;
+    for (int i = 0; i < Ring; i++) begin
+      for (int k = 0; k < 8; k++) ring_samples[i][k] = 0;
+      ring_read_gate[i]  = 0;
+      ring_servo_gate[i] = 0;
+      ring_dc[i]         = 0;
+    end
+
+    delay_used = 0;
     foreach (samples_now[k]) begin
       samples_now[k]   = 0;
       samples_last[k]  = 0;
       samples_older[k] = 0;
     end
-    dc = 0;
+    dc_now = 0;
     dc_last = 0;
-    dc_back = '{0, 0};
+    slot_word_now = -1;
+    slot_word_last = -1;
 
     phase = 0;
     step_word = clamp_step(zone_step_reset(0));
@@ -262,6 +348,7 @@ class nrc_model;
     word_gain_sum  = new[History];
     word_prop      = new[History];
     word_integ     = new[History];
+    word_tone_hit  = new[History];
     word_tone      = new[History];
     for (int i = 0; i < History; i++) begin
       word_active[i]    = 0;
@@ -269,20 +356,28 @@ class nrc_model;
       word_gain_sum[i]  = 0;
       word_prop[i]      = 0;
       word_integ[i]     = 0;
+      word_tone_hit[i]  = 0;
       word_tone[i]      = 0;
     end
 
-    acq_state = StateIdle;
+    acq_wedge = 0;
+    acq_suspended = 0;
+    acq_timed_out = 0;
+    searching = 0;
+    search_count = 2;
     armed = 0;
     freq_valid = 0;
     start_held = 0;
     required = 0;
-    base_pending = 0;
-    freq_clear_pending = 0;
-    freq_add_pending = 0;
     gain_load_pending = 0;
-    load_word = -1;
-    acquire_word = -1;
+
+    acq_state = StateIdle;
+    current_held = 0;
+    base_pending = 0;
+    freq_set_pending = 0;
+    freq_next = 0;
+    acquire_slot = -1;
+    last_load_held = 0;
     last_load_phase = 0;
     last_load_magnitude = 0;
     lock_due = -1;
@@ -302,6 +397,12 @@ class nrc_model;
     return 32'((64'd1 << 28) / (16 + z) + 1) >> 1;
   endfunction
 
+  // VGA 128, WIN_COUNT 6, RES_COUNT 6 and DELAY floor(11 z / 15 + 0.5)
+  static function logic [31:0] zone_cfg_reset(int z);
+    logic [31:0] delay = 32'((22 * z + 15) / 30);
+    return (delay << 24) | 32'h0006_6080;
+  endfunction
+
   static function int unsigned zone_addr(int unsigned first, int z);
     return first + ZoneStride * z;
   endfunction
@@ -316,6 +417,10 @@ class nrc_model;
     return int'(w & (History - 1));
   endfunction
 
+  static function int ring_of(longint w);
+    return int'(w & (Ring - 1));
+  endfunction
+
   static function int unsigned sat_u16(longint value);
     if (value < 0) return 0;
     if (value > 'hFFFF) return 'hFFFF;
@@ -325,16 +430,22 @@ class nrc_model;
   // ===========================================================================
   // Registers
   // ===========================================================================
+  // The servo registers and EQ_CTRL are plain storage here. SV_CTRL keeps EN
+  // only, because SWAP, ACTIVE and DROP follow the servo estimator.
   static function logic [31:0] write_mask(int unsigned addr);
     if (addr >= AddrZoneStep && addr < AddrZoneStep + ZoneStride * Zones) begin
       case ((addr - AddrZoneStep) % ZoneStride)
         'h00, 'h08, 'h14, 'h18: return 32'h00FF_FFFF;
-        'h04:                   return 32'h0000_71FF;
+        'h04:                   return 32'h0F0F_F1FF;
         'h0C, 'h10:             return 32'h1FFF_1FFF;
         default:                return '0;
       endcase
     end
     if (addr >= AddrEqTap && addr < AddrEqTap + 4 * Taps) return 32'h0000_03FF;
+    if (addr >= AddrSvMark && addr < AddrSvMark + 16) return 32'h001F_1FFF;
+    if (addr >= AddrSvBurst && addr < AddrSvBurst + 16) return 32'h07FF_1FFF;
+    if (addr >= AddrSvWeight && addr < AddrSvWeight + 64) return 32'h0000_03FF;
+    if (addr >= AddrSvTemplate && addr < AddrSvTemplate + 64) return 32'h00FF_00FF;
     case (addr)
       AddrCtrl:        return 32'h0000_07FF;
       AddrPhasePreset: return 32'h0000_FFFF;
@@ -351,6 +462,12 @@ class nrc_model;
       AddrLockWords:   return 32'h0000_00FF;
       AddrLockThresh:  return 32'h00FF_FFFF;
       AddrPhaseAdj:    return 32'h0000_FFFF;
+      AddrFreqTol:     return 32'h0000_FFFF;
+      AddrEqCtrl:      return 32'h0000_0F0F;
+      AddrSvCtrl:      return 32'h0000_0001;
+      AddrSvPeriod:    return 32'h0000_001F;
+      AddrSvPhaseK:    return 32'h0000_FFFF;
+      AddrSvBurstK:    return 32'h0000_FFFF;
       default:         return '0;
     endcase
   endfunction
@@ -389,7 +506,8 @@ class nrc_model;
 
   // HOLD reads zero because the model takes TREADY as always high.
   function logic [31:0] status_word();
-    return {24'd0, freq_valid, 3'(acq_state), 2'd0, packet_open(), attempt_open()};
+    return {16'd0, 4'(delay_used), 3'd0, last_load_held, freq_valid, 3'(acq_state), 2'd0,
+            packet_open(), attempt_open()};
   endfunction
 
   function void apply_config();
@@ -434,13 +552,24 @@ class nrc_model;
     return clamp_step(zone_field(AddrZoneStep) & 32'h00FF_FFFF);
   endfunction
 
-  // WIN_COUNT outside 2 to 6 has no defined fit and is clamped.
-  function int window_count();
+  static function int clamp_windows(int count);
+    return (count < 2) ? 2 : count;
+  endfunction
+
+  function int start_windows();
     logic [31:0] cfg = zone_field(AddrZoneCfg);
-    int count = int'(cfg[14:12]);
-    if (count < 2) return 2;
-    if (count > 6) return 6;
-    return count;
+    return clamp_windows(int'(cfg[15:12]));
+  endfunction
+
+  function int resume_windows();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
+    return clamp_windows(int'(cfg[19:16]));
+  endfunction
+
+  function int zone_delay();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
+    int delay = int'(cfg[27:24]);
+    return (delay > DelayMax) ? DelayMax : delay;
   endfunction
 
   function void taps_now(output int g[10]);
@@ -468,6 +597,10 @@ class nrc_model;
 
   function int dc_estimate();
     return dc;
+  endfunction
+
+  function int delay();
+    return delay_used;
   endfunction
 
   // Value on vga_code_o after the last word's capture edge. Without AGC it
@@ -510,45 +643,321 @@ class nrc_model;
   endfunction
 
   // ===========================================================================
-  // One ADC word
+  // One ADC word, and the slot of the same edge
   // ===========================================================================
   function void step(logic [47:0] adc, bit read_gate, bit servo_gate);
-    logic        [31:0] ctrl = regs[AddrCtrl];
-    longint             w = words;
-    longint             first = bits_produced;
-    int unsigned        word_start_phase;
-    bit                 preset_load;
-    bit                 loop_load;
+    longint w = words;
 
-    // capture
-    samples_older = samples_last;
-    samples_last  = samples_now;
-    foreach (samples_now[k]) samples_now[k] = nrc_sext(adc >> (6 * k), 6);
-    dc_last = dc;
+    capture(w, adc, read_gate, servo_gate);
+    update_gain(w);
+    acquire(w, read_gate, servo_gate);
+    low_run = read_gate ? 0 : low_run + 1;
+    run_slot(w);
+    words++;
+    run_framer();
+  endfunction
+
+  // ===========================================================================
+  // Front end
+  // ===========================================================================
+  function void capture(longint w, logic [47:0] adc, bit read_gate, bit servo_gate);
+    int r = ring_of(w);
+
+    foreach (samples_captured[k]) samples_captured[k] = nrc_sext(adc >> (6 * k), 6);
     dc_back[1] = dc_back[0];
     dc_back[0] = dc;
 
-    // DC estimate
-    if (read_gate && !servo_gate && ctrl[6]) begin
+    if (read_gate && !servo_gate && regs[AddrCtrl][6]) begin
       int sum = 0;
       int error;
-      foreach (samples_now[k]) sum += samples_now[k];
+      foreach (samples_captured[k]) sum += samples_captured[k];
       error = (sum <<< 7) - dc;
       dc = int'(nrc_sat(longint'(dc) + (error >>> regs[AddrDcCtrl][3:0]), 16));
     end
 
-    // gain integrator and VGA code at this word's capture edge
-    update_gain(w);
+    foreach (samples_captured[k]) ring_samples[r][k] = samples_captured[k];
+    ring_read_gate[r]  = read_gate;
+    ring_servo_gate[r] = servo_gate;
+    ring_dc[r]         = dc;
+  endfunction
 
-    // loss of lock due at this word
-    if (lock_due == w) begin
+  // ===========================================================================
+  // Gain integrator
+  // ===========================================================================
+  // Decision-directed updates land nine edges after their slot and tone
+  // updates twelve after the window's last word. A start reloads A at the
+  // edge after the start word. Of the updates landing on one edge only the
+  // first of start, tone and decision-directed is kept.
+  function void update_gain(longint w);
+    int unsigned        preset = {zone_vga(), 8'd0};
+    logic        [31:0] agc = regs[AddrAgcGain];
+    int                 slot = slot_of(w - LoopDelay);
+    int                 tone = slot_of(w - FoundDelay);
+
+    vga = gain[15:8];
+    if (!agc_enabled() || gain_load_pending) begin
+      gain = preset;
+      gain_load_pending = 0;
+      return;
+    end
+    if (w >= FoundDelay && word_tone_hit[tone]) begin
+      gain = sat_u16(longint'(gain) + word_tone[tone]);
+      return;
+    end
+    if (w < LoopDelay) return;
+
+    if (word_active[slot]) begin
+      longint term = nrc_sat((word_gain_sum[slot] * longint'(agc[7:0])) >>> agc[12:8], 16);
+      gain = sat_u16(longint'(gain) - term);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Acquisition machine on the captured word
+  // ===========================================================================
+  function void acquire(longint w, bit read_gate, bit servo_gate);
+    word_tone_hit[slot_of(w)] = 0;
+    word_tone[slot_of(w)] = 0;
+
+    // gate events of the open attempt. After a timeout any gate event
+    // closes it, because the machine only waits for the gate to fall.
+    if (acq_attempt != null) begin
+      if (acq_wedge) begin
+        if (!read_gate) acq_close(w, CauseReadEarly);
+        else if (!servo_gate) acq_resume(w);
+      end else if (!read_gate || servo_gate) begin
+        if (read_gate && !acq_timed_out && acq_attempt.split() && !acq_suspended) begin
+          acq_suspended = 1;
+          acq_wedge = 1;
+          searching = 0;
+          void'(schedule(w + delay_used, SlotSuspend, acq_attempt));
+        end else begin
+          acq_close(w, read_gate ? CauseServoEarly : CauseReadEarly);
+        end
+      end
+    end
+
+    // start
+    if (!read_gate) armed = 1;
+    else if (!servo_gate && armed) acq_start(w);
+
+    if (searching) correlate(w);
+  endfunction
+
+  function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind,
+                                   nrc_model_attempt attempt);
+    nrc_slot_event event_item = new();
+    event_item.slot = slot;
+    event_item.kind = kind;
+    event_item.attempt = attempt;
+    event_item.cause = CauseNone;
+    slot_events.push_back(event_item);
+    return event_item;
+  endfunction
+
+  function void acq_close(longint w, int cause);
+    nrc_slot_event event_item = schedule(w + delay_used, SlotEnd, acq_attempt);
+    event_item.cause = cause;
+    acq_attempt = null;
+    acq_wedge = 0;
+    searching = 0;
+  endfunction
+
+  // A resume keeps B, F and A, so its load sets the phase only.
+  function void acq_resume(longint w);
+    nrc_slot_event event_item = schedule(w + delay_used, SlotResume, acq_attempt);
+    event_item.preset = preset_mode();
+    acq_wedge = 0;
+    if (!preset_mode()) begin
+      begin_search(w, resume_windows());
+    end
+  endfunction
+
+  // The delay line takes the zone's DELAY only after twelve words with the
+  // read gate low, so that repeated or skipped words never hold sector bits.
+  function void acq_start(longint w);
+    logic             [31:0] ctrl = regs[AddrCtrl];
+    logic             [31:0] sync = regs[AddrSyncCtrl];
+    nrc_model_attempt        attempt = new();
+    nrc_slot_event           event_item;
+    int                      f                         [ 4];
+    int                      g                         [10];
+
+    // The event queue is taken to have room. It holds 16 events, a start
+    // waits for seven free entries and tests never queue more than two
+    // attempts.
+    armed = 0;
+    attempt.sector_bits = regs[AddrSectorBits];
+    attempt.split_bits = regs[AddrSplitBits];
+    attempt.pattern = regs[AddrSyncPattern];
+    // LENGTH outside 8 to 32 has no defined behaviour and is clamped.
+    attempt.length = int'(sync[5:0]);
+    if (attempt.length < 8) attempt.length = 8;
+    if (attempt.length > 32) attempt.length = 32;
+    attempt.tolerance = int'(sync[13:8]);
+    attempt.win_lo = regs[AddrSyncWin][15:0];
+    attempt.win_hi = regs[AddrSyncWin][31:16];
+
+    acq_attempt = attempt;
+    acq_wedge = 0;
+    acq_suspended = 0;
+    acq_timed_out = 0;
+    searching = 0;
+    if (low_run >= DelayMax) delay_used = zone_delay();
+
+    start_held = freq_valid && !ctrl[5];
+    gain_load_pending = !start_held;
+    event_item = schedule(w + delay_used, SlotStart, attempt);
+    event_item.preset = ctrl[4];
+    event_item.start_held = start_held;
+    if (ctrl[4]) return;
+
+    begin_search(w, start_windows());
+    target_now(f);
+    taps_now(g);
+    required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
+  endfunction
+
+  // ===========================================================================
+  // Preamble correlator
+  // ===========================================================================
+  // The search word itself may hold samples from before the preamble.
+  function void begin_search(longint w, int count);
+    searching = 1;
+    search_count = count;
+    search_sample = 8 * (w + 1);
+    window_fill = 0;
+    window_re = 0;
+    window_im = 0;
+    image_re = 0;
+    image_im = 0;
+    windows_done = 0;
+    hits = 0;
+    psi_history.delete();
+    first_history.delete();
+  endfunction
+
+  function void correlate(longint w);
+    int unsigned tone_inc = zone_field(AddrZoneTone) & 32'h00FF_FFFF;
+    int          size = window_size_now();
+    int unsigned thresh = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
+    longint      y_re;
+    longint      y_im;
+    longint      magnitude;
+    int          psi;
+    bit          hit;
+    int          timeout;
+
+    if (8 * w < search_sample) return;
+    if (window_fill == 0) window_size = size;
+    for (int k = 0; k < 8; k++) begin
+      longint n = 8 * w + k;
+      int     xd = 4 * samples_captured[k] - (dc_back[1] >>> 8);
+      int     index = int'((((n - search_sample) * tone_inc) >> 16) & 255);
+      window_re += xd * nrc_ref_acq::tone(index);
+      window_im -= xd * nrc_ref_acq::tone((index - 64) & 255);
+      image_re += nrc_ref_acq::tone((2 * index) & 255);
+      image_im -= nrc_ref_acq::tone((2 * index - 64) & 255);
+    end
+    window_fill += 8;
+    if (window_fill < window_size) return;
+
+    // window complete
+    nrc_ref_acq::remove_image(window_re, window_im, image_re, image_im, window_size, y_re, y_im);
+    nrc_ref_acq::cordic(y_re, y_im, magnitude, psi);
+    windows_done++;
+    hit  = magnitude >= thresh;
+    hits = hit ? hits + 1 : 0;
+    psi_history.push_back(psi);
+    first_history.push_back(8 * w + 8 - window_size);
+    if (psi_history.size() > WindowsMax) begin
+      void'(psi_history.pop_front());
+      void'(first_history.pop_front());
+    end
+    magnitude_last = int'(magnitude);
+    if (hit) begin
+      logic [31:0] agc = regs[AddrAgcGain];
+      longint target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
+      word_tone_hit[slot_of(w)] = 1;
+      word_tone[slot_of(w)] =
+          nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
+    end
+    window_fill = 0;
+    window_re   = 0;
+    window_im   = 0;
+    image_re    = 0;
+    image_im    = 0;
+
+    // found, else timed out
+    if (hits >= search_count) begin
+      schedule_load(w, search_count, tone_inc);
+      return;
+    end
+    // PRE_TIMEOUT of zero is taken as one window.
+    timeout = int'(regs[AddrPreTimeout][7:0]);
+    if (timeout == 0) timeout = 1;
+    if (windows_done >= timeout) begin
+      void'(schedule(w + FoundDelay, SlotTimeout, acq_attempt));
+      searching = 0;
+      acq_timed_out = 1;
+    end
+  endfunction
+
+  // The result is applied in slot w + 12, which holds word w + 12 - D_u.
+  function void schedule_load(longint w, int count, int unsigned tone_inc);
+    int            psi         [$];
+    longint        first;
+    longint        load_word = w + FoundDelay - delay_used;
+    longint        load_sample = 8 * load_word;
+    longint        theta;
+    nrc_slot_event event_item = schedule(w + FoundDelay, SlotLoad, acq_attempt);
+
+    for (int m = 0; m < count; m++) psi.push_back(psi_history[psi_history.size()-count+m]);
+    first = first_history[first_history.size()-count];
+    event_item.word = load_word;
+    event_item.windows = count;
+    event_item.magnitude = magnitude_last;
+    nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.sigma, event_item.psi);
+    theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
+    event_item.required = required;
+    event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
+    event_item.freq_measured = nrc_ref_acq::freq_add(zone_step(), event_item.sigma, window_size);
+    searching = 0;
+  endfunction
+
+  // ===========================================================================
+  // Slot
+  // ===========================================================================
+  // The delay line hands on word t - D_u in slot t. Words before word 0 are
+  // zero with both gates low.
+  function void run_slot(longint t);
+    longint      v = t - delay_used;
+    int          r = ring_of(v);
+    bit          read_gate = v >= 0 && ring_read_gate[r];
+    bit          servo_gate = v >= 0 && ring_servo_gate[r];
+    longint      first = bits_produced;
+    int unsigned slot_start_phase;
+    bit          preset_load = 0;
+    bit          loop_load = 0;
+
+    samples_older = samples_last;
+    samples_last  = samples_now;
+    foreach (samples_now[k]) samples_now[k] = (v >= 0) ? ring_samples[r][k] : 0;
+    dc_last = dc_now;
+    dc_now = (v >= 0) ? ring_dc[r] : 0;
+    slot_word_last = slot_word_now;
+    slot_word_now = v;
+
+    // loss of lock due at this slot
+    if (lock_due == t) begin
       lock_due_owner.lock = first;
       lock_events.push_back(first);
       lock_due = -1;
     end
 
-    // gates and acquisition state
-    sequence_word(w, first, read_gate, servo_gate, preset_load, loop_load);
+    apply_slot_events(t, first, preset_load, loop_load);
+    if (acq_state == StateLoad && t == acquire_slot) acq_state = StateAcquire;
+    if (acq_state == StateAcquire && first >= acq_end) acq_state = StateTrack;
 
     // NCO
     held_count = last_count;
@@ -568,99 +977,77 @@ class nrc_model;
       phase = loads[$].phase;
     end else if (!preset_mode()) begin
       longint value = longint'(base) + (freq >>> 8);
-      if (read_gate && !servo_gate) value += word_prop[slot_of(w-LoopDelay)];
+      if (read_gate && !servo_gate) value += word_prop[slot_of(t-LoopDelay)];
       step_word = clamp_step(value);
     end
-    word_start_phase = phase;
+    slot_start_phase = phase;
     last_state = acq_state;
     last_read_gate = read_gate;
     last_servo_gate = servo_gate;
     last_owner = current;
     advance_nco();
 
-    // correlator on this word's samples
-    word_tone[slot_of(w)] = 0;
-    if (acq_state == StateSearch) correlate(w);
-
-    // integrator and base step seen by the next word
-    freq = nrc_sat(freq + word_integ[slot_of(w-LoopDelay+1)], 32);
-    if (freq_clear_pending) freq = 0;
-    freq = nrc_sat(freq + freq_add_pending, 32);
-    freq_clear_pending = 0;
-    freq_add_pending = 0;
+    // integrator and base step seen by the next slot
+    freq = nrc_sat(freq + word_integ[slot_of(t-LoopDelay+1)], 32);
+    if (freq_set_pending) freq = freq_next;
+    freq_set_pending = 0;
     if (base_pending) base = base_next;
     base_pending = 0;
 
-    // word w - 1 now has its look-ahead word
-    if (w > 0) interpolate_held(w - 1);
-    if (log_words) log_word(w, first, read_gate, servo_gate, word_start_phase);
-    words++;
-
-    run_framer();
+    // slot t - 1 now has its look-ahead word
+    if (t > 0) interpolate_held(t - 1);
+    if (log_words) log_word(t, v, first, read_gate, servo_gate, slot_start_phase);
   endfunction
 
-  // ===========================================================================
-  // Gain integrator
-  // ===========================================================================
-  // Decision-directed and tone updates both land nine edges after the word
-  // that completes them. A start reloads A at the edge after the start word,
-  // and an update landing at that edge is lost.
-  function void update_gain(longint w);
-    int unsigned        preset = {zone_vga(), 8'd0};
-    logic        [31:0] agc = regs[AddrAgcGain];
-    int                 slot = slot_of(w - LoopDelay);
+  // Gate events of a slot go first, then a start, then a preamble result. An
+  // event of an attempt that has already ended is void.
+  function void apply_slot_events(longint t, longint first, output bit preset_load,
+                                  output bit loop_load);
+    nrc_slot_event due[$];
+    nrc_slot_event kept[$];
 
-    vga = gain[15:8];
-    if (!agc_enabled() || gain_load_pending) begin
-      gain = preset;
-      gain_load_pending = 0;
-      return;
-    end
-    if (w < LoopDelay) return;
-
-    if (word_active[slot]) begin
-      longint term = nrc_sat((word_gain_sum[slot] * longint'(agc[7:0])) >>> agc[12:8], 16);
-      gain = sat_u16(longint'(gain) - term);
-    end
-    gain = sat_u16(longint'(gain) + word_tone[slot]);
-  endfunction
-
-  // ===========================================================================
-  // Attempts and acquisition states
-  // ===========================================================================
-  function void sequence_word(longint w, longint first, bit read_gate, bit servo_gate,
-                              output bit preset_load, output bit loop_load);
     preset_load = 0;
     loop_load   = 0;
+    foreach (slot_events[i]) begin
+      if (slot_events[i].slot <= t) due.push_back(slot_events[i]);
+      else kept.push_back(slot_events[i]);
+    end
+    slot_events = kept;
 
-    // gate events of the open attempt
-    if (current != null) begin
-      if (acq_state == StateWedge) begin
-        if (!read_gate) end_attempt(first, CauseReadEarly);
-        else if (!servo_gate) resume_attempt(w, first);
-      end else if (!read_gate || servo_gate) begin
-        if (read_gate && current.split() && current.suspend < 0) begin
+    foreach (due[i]) begin
+      nrc_slot_event e = due[i];
+      if (e.kind > SlotResume || e.attempt != current) continue;
+      case (e.kind)
+        SlotEnd: end_attempt(first, e.cause);
+        SlotSuspend: begin
           current.suspend = first;
           acq_state = StateWedge;
-          load_word = -1;
-          acquire_word = -1;
-        end else begin
-          end_attempt(first, read_gate ? CauseServoEarly : CauseReadEarly);
+          acquire_slot = -1;
         end
+        default: begin
+          current.resume = first;
+          if (e.preset) begin
+            current.found[1] = first;
+            acq_state = StatePreset;
+          end else begin
+            acq_state = StateSearch;
+          end
+        end
+      endcase
+    end
+    foreach (due[i]) begin
+      if (due[i].kind == SlotStart) preset_load = start_attempt(due[i], first);
+    end
+    foreach (due[i]) begin
+      nrc_slot_event e = due[i];
+      if (e.kind < SlotLoad || e.attempt != current) continue;
+      if (e.kind == SlotTimeout) begin
+        end_attempt(first, CauseNoPreamble);
+      end else begin
+        do_load(e, t, first);
+        loop_load = 1;
       end
     end
-
-    // start
-    if (!read_gate) armed = 1;
-    else if (!servo_gate && armed) preset_load = start_attempt(w);
-
-    // load and loop states
-    if (acq_state == StateLoad && w == load_word) begin
-      do_load(w, first);
-      loop_load = 1;
-    end
-    if (acq_state == StateLoad && w == acquire_word) acq_state = StateAcquire;
-    if (acq_state == StateAcquire && first >= acq_end) acq_state = StateTrack;
   endfunction
 
   function void end_attempt(longint index, int cause);
@@ -668,205 +1055,88 @@ class nrc_model;
     current.stop_cause = cause;
     current = null;
     acq_state = StateIdle;
-    load_word = -1;
-    acquire_word = -1;
-  endfunction
-
-  // A resume keeps B, F and A, so its load sets the phase only.
-  function void resume_attempt(longint w, longint first);
-    current.resume = first;
-    start_held = 1;
-    if (preset_mode()) begin
-      current.parts_found++;
-      acq_state = StatePreset;
-    end else begin
-      acq_state = StateSearch;
-      begin_search(w);
-    end
+    acquire_slot = -1;
   endfunction
 
   // Returns 1 when the start loads the NCO in preset mode.
-  function bit start_attempt(longint w);
-    logic             [31:0] ctrl = regs[AddrCtrl];
-    logic             [31:0] sync = regs[AddrSyncCtrl];
-    nrc_model_attempt        attempt = new();
-    int                      f                         [ 4];
-    int                      g                         [10];
+  function bit start_attempt(nrc_slot_event e, longint first);
+    nrc_model_attempt attempt = e.attempt;
 
-    // The event queue is taken to have room. It holds eight events and tests
-    // never queue more than four attempts.
-    armed = 0;
-    attempt.start = bits_produced;
-    attempt.sector_bits = regs[AddrSectorBits];
-    attempt.split_bits = regs[AddrSplitBits];
-    attempt.pattern = regs[AddrSyncPattern];
-    // LENGTH outside 8 to 32 has no defined behaviour and is clamped.
-    attempt.length = int'(sync[5:0]);
-    if (attempt.length < 8) attempt.length = 8;
-    if (attempt.length > 32) attempt.length = 32;
-    attempt.tolerance = int'(sync[13:8]);
-    attempt.win_lo = regs[AddrSyncWin][15:0];
-    attempt.win_hi = regs[AddrSyncWin][31:16];
+    attempt.start = first;
     attempts.push_back(attempt);
     current = attempt;
-
-    start_held = freq_valid && !ctrl[5];
+    current_held = e.start_held;
     lock_count = 0;
     lock_sum = 0;
     lock_done = 0;
-    load_word = -1;
-    acquire_word = -1;
+    acquire_slot = -1;
 
     // Preset mode runs the NCO at the zone step, so the loop's base follows it.
-    if (ctrl[4]) begin
-      attempt.parts_found = 1;
+    if (e.preset) begin
+      attempt.found[0] = first;
       acq_state = StatePreset;
       base_next = zone_step();
       base_pending = 1;
-      freq_clear_pending = 1;
-      gain_load_pending = !start_held;
+      freq_set_pending = 1;
+      freq_next = 0;
       return 1;
     end
 
     acq_state = StateSearch;
-    begin_search(w);
-    target_now(f);
-    taps_now(g);
-    required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
-    if (!start_held) begin
+    if (!e.start_held) begin
       base_next = zone_step();
       base_pending = 1;
-      freq_clear_pending = 1;
-      gain_load_pending = 1;
+      freq_set_pending = 1;
+      freq_next = 0;
     end
     return 0;
   endfunction
 
-  // ===========================================================================
-  // Preamble correlator
-  // ===========================================================================
-  // The search word itself may hold samples from before the preamble.
-  function void begin_search(longint w);
-    search_sample = 8 * (w + 1);
-    window_fill = 0;
-    window_re = 0;
-    window_im = 0;
-    image_re = 0;
-    image_im = 0;
-    windows_done = 0;
-    hits = 0;
-    psi_history.delete();
-    first_history.delete();
-  endfunction
+  // The load slot runs at S from B and F as they stand, and the load's B and
+  // F apply from the next slot. The load slot and the next one stay in Load,
+  // because their phase terms straddle the phase jump.
+  function void do_load(nrc_slot_event e, longint t, longint first);
+    nrc_load_t   load;
+    int unsigned zone = zone_step();
+    longint      held_offset = ((longint'(base) - longint'(zone)) <<< 8) + freq;
+    longint      distance = held_offset - e.freq_measured;
+    longint      tolerance = longint'(regs[AddrFreqTol][15:0]) <<< 8;
 
-  function void correlate(longint w);
-    int unsigned tone_inc = zone_field(AddrZoneTone) & 32'h00FF_FFFF;
-    int          size = window_size_now();
-    int          count = window_count();
-    int unsigned thresh = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
-    longint      y_re;
-    longint      y_im;
-    longint      magnitude;
-    int          psi;
-    bit          hit;
-    int          timeout;
-
-    if (8 * w < search_sample) return;
-    if (window_fill == 0) window_size = size;
-    for (int k = 0; k < 8; k++) begin
-      longint n = 8 * w + k;
-      int     xd = 4 * samples_now[k] - (dc_back[1] >>> 8);
-      int     index = int'((((n - search_sample) * tone_inc) >> 16) & 255);
-      window_re += xd * nrc_ref_acq::tone(index);
-      window_im -= xd * nrc_ref_acq::tone((index - 64) & 255);
-      image_re += nrc_ref_acq::tone((2 * index) & 255);
-      image_im -= nrc_ref_acq::tone((2 * index - 64) & 255);
-    end
-    window_fill += 8;
-    if (window_fill < window_size) return;
-
-    // window complete
-    nrc_ref_acq::remove_image(window_re, window_im, image_re, image_im, window_size, y_re, y_im);
-    nrc_ref_acq::cordic(y_re, y_im, magnitude, psi);
-    windows_done++;
-    hit  = magnitude >= thresh;
-    hits = hit ? hits + 1 : 0;
-    psi_history.push_back(psi);
-    first_history.push_back(8 * w + 8 - window_size);
-    if (psi_history.size() > 6) begin
-      void'(psi_history.pop_front());
-      void'(first_history.pop_front());
-    end
-    magnitude_last = int'(magnitude);
-    if (hit) begin
-      logic [31:0] agc = regs[AddrAgcGain];
-      longint target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
-      word_tone[slot_of(w)] =
-          nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
-    end
-    window_fill = 0;
-    window_re   = 0;
-    window_im   = 0;
-    image_re    = 0;
-    image_im    = 0;
-
-    // found, else timed out
-    if (hits >= count) begin
-      schedule_load(w, count, tone_inc);
-      return;
-    end
-    // PRE_TIMEOUT of zero is taken as one window.
-    timeout = int'(regs[AddrPreTimeout][7:0]);
-    if (timeout == 0) timeout = 1;
-    if (windows_done >= timeout) end_attempt(bits_produced, CauseNoPreamble);
-  endfunction
-
-  function void schedule_load(longint w, int count, int unsigned tone_inc);
-    int     psi         [$];
-    longint first;
-    longint load_sample;
-    longint theta;
-
-    for (int m = 0; m < count; m++) psi.push_back(psi_history[psi_history.size()-count+m]);
-    first = first_history[first_history.size()-count];
-    load_word = w + LoopDelay;
-    load_sample = 8 * load_word;
-    nrc_ref_acq::fit(psi, window_size, first, load_sample, load_sigma, load_psi);
-    theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
-    load_rho = nrc_ref_acq::bit_offset(required, load_psi, int'(theta));
-    load_freq_add = start_held ? 0 : nrc_ref_acq::freq_add(zone_step(), load_sigma, window_size);
-    load_magnitude = magnitude_last;
-    load_windows = count;
-    current.parts_found++;
-    acq_state = StateLoad;
-  endfunction
-
-  // The load word runs at S from the integrator as it stands. The measured
-  // frequency joins F for the words after it. The load word and the next one
-  // stay in Load, because their phase terms straddle the phase jump.
-  function void do_load(longint w, longint first);
-    nrc_load_t load;
-
-    load.word = w;
+    load.word = e.word;
+    load.slot = t;
     load.first_bit = first;
-    load.held = start_held;
-    load.windows = load_windows;
-    load.magnitude = load_magnitude;
-    load.sigma = int'(load_sigma);
-    load.psi = load_psi;
-    load.required = required;
-    load.rho = load_rho;
-    load.freq_add = int'(load_freq_add);
+    load.resume = current.resume >= 0;
+    load.start_held = current_held;
+    load.windows = e.windows;
+    load.magnitude = e.magnitude;
+    load.sigma = int'(e.sigma);
+    load.psi = e.psi;
+    load.required = e.required;
+    load.rho = e.rho;
+    load.freq_add = int'(e.freq_measured);
     load.step = clamp_step(longint'(base) + (freq >>> 8));
-    load.phase = int'((longint'(load_rho) * load.step) >> 16);
-    loads.push_back(load);
+    load.phase = int'((longint'(e.rho) * load.step) >> 16);
+    if (distance < 0) distance = -distance;
+    if (load.resume) load.held = 1;
+    else if (!current_held) load.held = 0;
+    else load.held = distance <= tolerance;
+    load.step_after = load.step;
 
-    freq_add_pending = load_freq_add;
+    if (!load.held) begin
+      base_next = zone;
+      base_pending = 1;
+      freq_set_pending = 1;
+      freq_next = nrc_sat(e.freq_measured, 32);
+      load.step_after = clamp_step(longint'(zone) + (freq_next >>> 8));
+    end
+    loads.push_back(load);
+    current.found[current.part_now()] = first;
+    acq_state = StateLoad;
+    last_load_held = load.held;
     last_load_phase = load.phase;
     last_load_magnitude = load.magnitude;
     acq_end = first + regs[AddrAcqBits][15:0];
-    acquire_word = w + 2;
-    load_word = -1;
+    acquire_slot = t + 2;
   endfunction
 
   // ===========================================================================
@@ -885,13 +1155,13 @@ class nrc_model;
     bits_produced += last_count;
   endfunction
 
-  function void interpolate_held(longint w);
+  function void interpolate_held(longint t);
     int            window            [24];
     longint        phase_sum = 0;
     longint        gain_sum = 0;
     longint        error_sum = 0;
     bit            active;
-    int            slot = slot_of(w);
+    int            slot = slot_of(t);
     logic   [31:0] gains;
 
     for (int k = 0; k < 8; k++) begin
@@ -906,7 +1176,7 @@ class nrc_model;
       int c = slicer.decide(z);
       int ideal = slicer.unit * c;
       det.push(z);
-      det_words.push_back(w);
+      det_words.push_back(slot_word_last);
       phase_sum += z * c_previous - z_previous * c;
       gain_sum += c * (z - ideal);
       error_sum += (z > ideal) ? z - ideal : ideal - z;
@@ -915,11 +1185,11 @@ class nrc_model;
       if (trace_enable) begin
         trace_y.push_back(y);
         trace_z.push_back(z);
-        trace_word.push_back(w);
+        trace_word.push_back(slot_word_last);
       end
     end
 
-    // loop terms of the word
+    // loop terms of the slot
     active = held_read_gate && !held_servo_gate
         && (held_state == StateAcquire || held_state == StateTrack);
     gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk);
@@ -936,7 +1206,7 @@ class nrc_model;
       if (lock_count == int'(regs[AddrLockWords][7:0])) begin
         if (lock_sum > longint'(regs[AddrLockThresh][23:0])) begin
           lock_done = 1;
-          lock_due = w + LoopDelay;
+          lock_due = t + LoopDelay;
           lock_due_owner = held_owner;
         end
         lock_count = 0;
@@ -961,10 +1231,11 @@ class nrc_model;
     end
   endfunction
 
-  function void log_word(longint w, longint first, bit read_gate, bit servo_gate,
+  function void log_word(longint t, longint v, longint first, bit read_gate, bit servo_gate,
                          int unsigned start_phase);
     nrc_word_obs_t entry;
-    entry.word = w;
+    entry.word = v;
+    entry.slot = t;
     entry.first_bit = first;
     entry.count = last_count;
     entry.read_gate = read_gate;
@@ -1129,18 +1400,20 @@ class nrc_model;
       end
 
       case (frame_phase)
-        // A part without its preamble waits for its end, because a timeout
-        // replaces whatever the sync window would have given.
+        // A mark counts only from the found index of its part on. A part
+        // without a found index waits for its end and then has no mark.
         FrameSearch: begin
           longint base_index = (frame_part == 0) ? attempt.start : attempt.resume;
-          if (attempt.parts_found <= frame_part) begin
+          longint found = attempt.found[frame_part];
+          if (found < 0) begin
             longint cut;
             if (!part_cut(attempt, frame_part, cut, cause)) return;
-            if (cause == CauseNoPreamble) begin
-              finish_packet(attempt, 1, cause);
-              continue;
-            end
+            if (cause != CauseNoPreamble && cut >= base_index + attempt.win_hi + attempt.length)
+              cause = CauseSyncMiss;
+            finish_packet(attempt, 1, cause);
+            continue;
           end
+          if (mark_next < found) mark_next = found;
           result = search_mark(attempt, base_index, cause);
           if (result == 0) return;
           if (result == 2) begin
@@ -1157,12 +1430,18 @@ class nrc_model;
         FrameData: begin
           result = run_segment(attempt, cause);
           if (result == 0) return;
-          if (result == 2) finish_packet(attempt, 1, cause);
-          else if (frame_part == 0 && attempt.split()) frame_phase = FrameWedge;
-          else finish_packet(attempt, 0, CauseNone);
+          if (result == 2) begin
+            finish_packet(attempt, 1, cause);
+          end else if (frame_part == 0 && attempt.split()) begin
+            if (lane_data.size() > 0) emit(0, 0, CauseNone);
+            frame_phase = FrameWedge;
+          end else begin
+            finish_packet(attempt, 0, CauseNone);
+          end
         end
 
-        // An attempt that ends without a wedge after the first part is short.
+        // The first part has left, so an end without second-part data closes
+        // the packet with an empty beat.
         default: begin
           if (attempt.resume >= 0) begin
             frame_part  = 1;

@@ -25,6 +25,8 @@ package nrc_model_pkg;
   localparam int unsigned AddrLockThresh  = 'h038;
   localparam int unsigned AddrPhaseAdj    = 'h03C;
   localparam int unsigned AddrEqTap       = 'h040;
+  localparam int unsigned AddrFreqTol     = 'h068;
+  localparam int unsigned AddrEqCtrl      = 'h06C;
   localparam int unsigned AddrStatus      = 'h080;
   localparam int unsigned AddrNcoStep     = 'h084;
   localparam int unsigned AddrVgaDc       = 'h088;
@@ -33,6 +35,13 @@ package nrc_model_pkg;
   localparam int unsigned AddrBadPackets  = 'h094;
   localparam int unsigned AddrLoadPhase   = 'h098;
   localparam int unsigned AddrLoadMag     = 'h09C;
+  localparam int unsigned AddrSvCtrl      = 'h0C0;
+  localparam int unsigned AddrSvDrops     = 'h0C4;
+  localparam int unsigned AddrSvMark      = 'h0D0;
+  localparam int unsigned AddrSvBurst     = 'h0E0;
+  localparam int unsigned AddrSvPeriod    = 'h0F0;
+  localparam int unsigned AddrSvPhaseK    = 'h0F4;
+  localparam int unsigned AddrSvBurstK    = 'h0F8;
   localparam int unsigned AddrZoneStep    = 'h100;
   localparam int unsigned AddrZoneCfg     = 'h104;
   localparam int unsigned AddrZoneTone    = 'h108;
@@ -40,6 +49,8 @@ package nrc_model_pkg;
   localparam int unsigned AddrZoneTrk     = 'h110;
   localparam int unsigned AddrZoneThresh  = 'h114;
   localparam int unsigned AddrZoneTarget  = 'h118;
+  localparam int unsigned AddrSvWeight    = 'h300;
+  localparam int unsigned AddrSvTemplate  = 'h340;
   localparam int unsigned ZoneStride      = 32;
 
   localparam logic [31:0] IdValue = 32'h4E52_4443;
@@ -60,6 +71,9 @@ package nrc_model_pkg;
   localparam int StepMax     = 'h90_0000;
   localparam int WordSpan    = 8 << StepFrac;
   localparam int LoopDelay   = 9;
+  localparam int FoundDelay  = 12;
+  localparam int DelayMax    = 12;
+  localparam int WindowsMax  = 15;
   localparam int AngleBits   = 16;
   localparam int ToneBits    = 24;
 
@@ -97,6 +111,7 @@ package nrc_model_pkg;
   // ===========================================================================
   typedef struct {
     longint      word;
+    longint      slot;
     longint      first_bit;
     int          count;
     bit          read_gate;
@@ -114,11 +129,16 @@ package nrc_model_pkg;
   } nrc_word_obs_t;
 
   // ===========================================================================
-  // One NCO load from the preamble
+  // One NCO load from the preamble. held tells whether the load kept B and F,
+  // freq_add is the measured offset dF relative to the zone step, and
+  // step_after is clamp(B + (F >>> 8)) from the next slot on.
   // ===========================================================================
   typedef struct {
     longint      word;
+    longint      slot;
     longint      first_bit;
+    bit          resume;
+    bit          start_held;
     bit          held;
     int          windows;
     int unsigned magnitude;
@@ -128,6 +148,7 @@ package nrc_model_pkg;
     int          rho;
     int          freq_add;
     int unsigned step;
+    int unsigned step_after;
     int unsigned phase;
   } nrc_load_t;
 

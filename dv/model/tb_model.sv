@@ -628,14 +628,47 @@ module tb_model;
       reset.push_back((i == 3) ? 32 : 0);
       mask.push_back(32'h3FF);
     end
+    addr.push_back('h068);
+    reset.push_back(4096);
+    mask.push_back(32'hFFFF);
+    addr.push_back('h06C);
+    reset.push_back(32'h403);
+    mask.push_back(32'h0F0F);
+
+    // servo windows and the shadow bank as storage
+    for (int k = 0; k < 4; k++) begin
+      addr.push_back('h0D0 + 4 * k);
+      reset.push_back(0);
+      mask.push_back(32'h001F_1FFF);
+      addr.push_back('h0E0 + 4 * k);
+      reset.push_back(0);
+      mask.push_back(32'h07FF_1FFF);
+    end
+    addr.push_back('h0F0);
+    reset.push_back(0);
+    mask.push_back(32'h1F);
+    addr.push_back('h0F4);
+    reset.push_back(0);
+    mask.push_back(32'hFFFF);
+    addr.push_back('h0F8);
+    reset.push_back(0);
+    mask.push_back(32'hFFFF);
+    for (int n = 0; n < 16; n++) begin
+      addr.push_back('h300 + 4 * n);
+      reset.push_back(0);
+      mask.push_back(32'h3FF);
+      addr.push_back('h340 + 4 * n);
+      reset.push_back(0);
+      mask.push_back(32'h00FF_00FF);
+    end
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
       addr.push_back(block + 'h4);
-      reset.push_back(32'h3080);
-      mask.push_back(32'h71FF);
+      reset.push_back((32'(longint'($floor(11.0 * z / 15.0 + 0.5))) << 24) | 32'h0006_6080);
+      mask.push_back(32'h0F0F_F1FF);
       addr.push_back(block + 'h8);
       reset.push_back(32'(longint'($floor(4194304.0 * (16 + z) / 32.0 + 0.5))));
       mask.push_back(32'hFF_FFFF);
@@ -676,7 +709,7 @@ module tb_model;
             "pattern in 0x%03h", addr[i]));
     end
     for (int unsigned a = 0; a < 'h1000; a += 4) begin
-      bit mapped = a == 0 || a inside {['h080 : 'h09C]};
+      bit mapped = a == 0 || a inside {['h080 : 'h09C], 'h0C0, 'h0C4};
       foreach (addr[i]) mapped |= addr[i] == a;
       if (!mapped) begin
         model.reg_write(a, '1);
@@ -751,6 +784,8 @@ module tb_model;
   bit                   armed;
   bit                   open;
   longint               words;
+  int                   phase_after  [longint];
+  bit                   delay_seen;
 
   task automatic start_scenario();
     model = new();
@@ -767,6 +802,8 @@ module tb_model;
     armed = 0;
     open = 0;
     words = 0;
+    phase_after.delete();
+    delay_seen = 0;
     pattern = 0;
     length = 16;
     tolerance = 0;
@@ -878,11 +915,18 @@ module tb_model;
       adc[6*k+:6] = 6'(samples[k]);
     end
     model.step(adc, read_gate, servo_gate);
+    phase_after[words] = lane_next << 22;
     words++;
     #1;
 
-    check(model.bit_count() == bits, $sformatf("bit count after word %0d", words - 1));
-    check(model.nco_phase() == lane_next << 22, $sformatf("phase after word %0d", words - 1));
+    // Slot w holds word w - D_u. Repeated words add bits, so the count is
+    // checked only until the delay first changes.
+    delay_seen |= model.delay() != 0;
+    if (!delay_seen) check(model.bit_count() == bits, $sformatf("bit count after word %0d", words - 1));
+    if (words - 1 - model.delay() >= 0) begin
+      check(model.nco_phase() == phase_after[words-1-model.delay()], $sformatf(
+            "phase after word %0d", words - 1));
+    end
   endtask
 
   task automatic drive_plans();
@@ -1578,13 +1622,15 @@ module tb_model;
 
   // zone in loop mode, PR4 with U = 8 and identity taps, 1+D^2
   function automatic void setup_loop(int zone, bit win32, int count, int thresh,
-                                     logic [31:0] acq_gains, logic [31:0] trk_gains);
+                                     logic [31:0] acq_gains, logic [31:0] trk_gains,
+                                     int delay_words = 0);
     int unsigned block = 'h100 + 32 * zone;
     model.reg_write('h004, 32'h0000_0400 | zone);
     model.reg_write('h010, 32'h0008_0701);
     model.reg_write('h014, Mark);
     model.reg_write('h02C, 64);
-    model.reg_write(block + 'h4, 32'h80 | (32'(win32) << 8) | (32'(count) << 12));
+    model.reg_write(block + 'h4, 32'h80 | (32'(win32) << 8) | (32'(count) << 12) |
+                    (32'(count) << 16) | (32'(delay_words) << 24));
     model.reg_write(block + 'hC, acq_gains);
     model.reg_write(block + 'h10, trk_gains);
     model.reg_write(block + 'h14, thresh);
@@ -1651,12 +1697,13 @@ module tb_model;
   endfunction
 
   task automatic check_preamble_load(int zone, bit win32, int count, real offset, real fraction,
-                                     int preamble_bits);
+                                     int preamble_bits, int delay_words = 0);
     real period = zone_period(zone) * (1.0 + offset);
     int size = win32 ? 32 : 16;
     int start = 40;
     longint last_window_word = start + count * size / 8;
-    longint load_word = last_window_word + 9;
+    longint load_slot = last_window_word + 12;
+    longint load_word = load_slot - delay_words;
     string label;
     rc_track track;
     nrc_load_t load;
@@ -1668,11 +1715,12 @@ module tb_model;
     real bias;
     real phase_bound;
     real step_bound;
+    longint distance;
 
-    label = $sformatf("zone %0d, %0d windows of %0d, offset %.4f, phase %.2f", zone, count, size,
-                      offset, fraction);
+    label = $sformatf("zone %0d, %0d windows of %0d, offset %.4f, phase %.2f, delay %0d", zone,
+                      count, size, offset, fraction, delay_words);
     start_medium();
-    setup_loop(zone, win32, count, thresh, 0, 0);
+    setup_loop(zone, win32, count, thresh, 0, 0, delay_words);
     track = new(8.0 * start - (4.0 + fraction) * period, period);
     track.write_preamble(preamble_bits);
     track.write_mark(Mark, 16);
@@ -1687,27 +1735,32 @@ module tb_model;
     check(model.loads.size() == 1, $sformatf("%s: %0d loads", label, model.loads.size()));
     if (model.loads.size() == 0) return;
     load = model.loads[0];
-    check(load.word == load_word && !load.held, $sformatf(
-          "%s: load on word %0d, expected %0d", label, load.word, load_word));
+    check(load.word == load_word && load.slot == load_slot && !load.held, $sformatf(
+          "%s: load on word %0d in slot %0d, expected %0d", label, load.word, load.slot, load_word
+          ));
+    check(model.delay() == delay_words && model.reg_read('h080) >> 12 == delay_words, $sformatf(
+          "%s: delay in use %0d", label, model.delay()));
 
-    // word states from the window arithmetic
-    for (longint w = start - 1; w < read_end; w++) begin
-      nrc_word_obs_t entry = model.word_log[w];
+    // slot states from the window arithmetic
+    for (longint t = start - 1; t < read_end; t++) begin
+      nrc_word_obs_t entry = model.word_log[t];
       int expected = StateTrack;
-      if (w < start) expected = StateIdle;
-      else if (w <= last_window_word) expected = StateSearch;
-      else if (w <= load_word + 1) expected = StateLoad;
+      if (t < start + delay_words) expected = StateIdle;
+      else if (t < load_slot) expected = StateSearch;
+      else if (t <= load_slot + 1) expected = StateLoad;
       else if (entry.first_bit < load.first_bit + 256) expected = StateAcquire;
-      check(entry.state == expected, $sformatf(
-            "%s: word %0d in state %0d, expected %0d", label, w, entry.state, expected));
+      check(entry.state == expected && entry.word == t - ((t < start) ? 0 : delay_words), $sformatf(
+            "%s: slot %0d holds word %0d in state %0d, expected %0d", label, t, entry.word,
+            entry.state, expected));
     end
 
     // phase of the first loaded bit and the loaded frequency
     bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
-    fit_bounds(zone, period, size, count, 8 * (load_word - start - 1) - size * count / 2,
-               phase_bound, step_bound);
-    error = first_bit_error(track, model.word_log[load_word]);
-    step_error = real'(model.word_log[load_word+1].step) / StepUnit - period;
+    distance = 8 * (load_word - start - 1) - size * count / 2;
+    fit_bounds(zone, period, size, count, (distance < 0) ? -distance : distance, phase_bound,
+               step_bound);
+    error = first_bit_error(track, model.word_log[load_slot]);
+    step_error = real'(model.word_log[load_slot+1].step) / StepUnit - period;
     freq_error = (real'(load.freq_add) / 1073741824.0) - (period - zone_period(zone));
     $display("[tb_model] load %s: phase error %.4f bit (bound %.4f), step error %.5f (bound %.5f)",
              label, error - bias, phase_bound, step_error, step_bound);
@@ -1734,6 +1787,12 @@ module tb_model;
     check_preamble_load(15, 0, 3, 0.004, 0.66, 128);
     check_preamble_load(0, 1, 6, 0.004, 0.25, 320);
     check_preamble_load(7, 1, 5, -0.004, 0.91, 400);
+
+    // the delay line moves the load word back, past the centre of the fit
+    check_preamble_load(0, 0, 3, 0.003, 0.42, 128, 5);
+    check_preamble_load(15, 0, 3, -0.004, 0.18, 128, 12);
+    check_preamble_load(8, 0, 9, 0.002, 0.71, 256, 6);
+    check_preamble_load(12, 1, 15, -0.003, 0.33, 600, 9);
 
     // a preamble at exactly half a bit loads P = S/2
     begin
@@ -1939,21 +1998,22 @@ module tb_model;
     int     start = 20;
     longint late_start;
 
-    // five windows of two words after the start word
+    // five windows of two words after the start word, and the end in slot
+    // start + 10 + 12
     start_medium();
     setup_loop(0, 0, 3, 'hFF_FFFF, 0, 0);
     model.reg_write('h02C, 5);
     drive_medium(start, 0, 0);
     for (int w = start; w < start + 60; w++) begin
       drive_medium(1, 1, 0);
-      check(model.attempt_open() == (w < start + 10), $sformatf(
+      check(model.attempt_open() == (w < start + 22), $sformatf(
             "timeout: attempt open %0d after word %0d", model.attempt_open(), w));
       if (w == start + 4) begin
         check(model.reg_read('h080) == 32'h21, $sformatf(
               "STATUS in Search is 0x%h", model.reg_read('h080)));
       end
     end
-    check_search_states("timeout", start, start + 10);
+    check_search_states("timeout", start, start + 21);
     check(packets_in_model() == 1, $sformatf("timeout: %0d packets", packets_in_model()));
     check_timeout_packet(0, "timeout");
 
@@ -1962,7 +2022,7 @@ module tb_model;
     model.reg_write('h02C, 0);
     late_start = driven;
     drive_medium(20, 1, 0);
-    check_search_states("zero timeout", late_start, late_start + 2);
+    check_search_states("zero timeout", late_start, late_start + 13);
     check_timeout_packet(1, "zero timeout");
 
     // a timeout long after the sync window is still a missing preamble
@@ -1972,7 +2032,7 @@ module tb_model;
     drive_medium(260, 1, 0);
     drive_medium(40, 0, 0);
     check(packets_in_model() == 3, $sformatf("late timeout: %0d packets", packets_in_model()));
-    check_search_states("late timeout", late_start, late_start + 200);
+    check_search_states("late timeout", late_start, late_start + 211);
     check_timeout_packet(2, "late timeout");
   endtask
 
@@ -2004,15 +2064,20 @@ module tb_model;
     int cause;
     int wrong = 0;
 
-    // without a timeout the mark is found and the short sector is cut
+    // without a found index the mark in the window does not count, so the
+    // gate falling after the window gives a sync miss
     run_unfound_preamble(255, 128 + 16 + 300);
     check(model.loads.size() == 0 && packets_in_model() == 1, $sformatf(
           "unfound preamble: %0d loads, %0d packets", model.loads.size(), packets_in_model()));
     packet_bits(0, bits, bad, cause);
-    check(bits.size() > 280 && bits.size() < 330 && bad && cause == CauseReadEarly, $sformatf(
+    check(bits.size() == 0 && bad && cause == CauseSyncMiss && model.beats.size() == 1, $sformatf(
           "unfound preamble: %0d bits, cause %0d", bits.size(), cause));
-    foreach (bits[j]) wrong += bits[j] != tracks[0].data[j];
-    check(wrong == 0, $sformatf("unfound preamble: %0d wrong bits", wrong));
+
+    // and falling inside the window a cut-short one
+    run_unfound_preamble(255, 100);
+    packet_bits(0, bits, bad, cause);
+    check(packets_in_model() == 1 && bits.size() == 0 && bad && cause == CauseReadEarly, $sformatf(
+          "unfound preamble, cut short: %0d bits, cause %0d", bits.size(), cause));
 
     // the same sector with a timeout gives only the timeout packet
     run_unfound_preamble(40, 128 + 16 + 300);
@@ -2070,22 +2135,27 @@ module tb_model;
       wrong += bits[j] != ((j < 403) ? first_part.data[j] : second_part.data[j-403]);
     end
     check(wrong == 0, $sformatf("split: %0d wrong bits", wrong));
+    // the pre-wedge beat leaves with its three lanes, the second part starts
+    // a new beat
+    check(model.beats.size() == 51 + 75, $sformatf("split: %0d beats", model.beats.size()));
     foreach (model.beats[i]) begin
-      check(model.beats[i].last || model.beats[i].keep == 8'hFF, $sformatf(
-            "split: beat %0d has TKEEP 0x%h", i, model.beats[i].keep));
+      logic [7:0] keep = (i == 50) ? 8'h07 : (i == 125) ? 8'h1F : 8'hFF;
+      check(model.beats[i].keep == keep && model.beats[i].last == (i == 125), $sformatf(
+            "split: beat %0d has TKEEP 0x%h, last %0d", i, model.beats[i].keep,
+            model.beats[i].last));
     end
 
     check(model.loads.size() == 2, $sformatf("split: %0d loads", model.loads.size()));
     if (model.loads.size() != 2) return;
-    check(!model.loads[0].held && model.loads[1].held && model.loads[1].freq_add == 0,
-          "split: resume load is not phase only");
-    check(model.loads[1].word == resume_word + 6 + 9, $sformatf(
+    check(!model.loads[0].held && model.loads[1].held && model.loads[1].resume &&
+          model.loads[1].step_after == model.loads[1].step, "split: resume load is not phase only");
+    check(model.loads[1].word == resume_word + 6 + 12, $sformatf(
           "split: resume load on word %0d", model.loads[1].word));
     for (int w = servo_word; w < resume_word; w++) begin
       check(model.word_log[w].state == StateWedge && !model.word_log[w].active, $sformatf(
             "split: word %0d not in Wedge", w));
     end
-    error = first_bit_error(second_part, model.word_log[model.loads[1].word]);
+    error = first_bit_error(second_part, model.word_log[model.loads[1].slot]);
     check(abs_real(error) < 0.03, $sformatf("split: resumed phase off by %.4f bit", error));
   endtask
 
@@ -2133,6 +2203,9 @@ module tb_model;
           bad,
           cause
           ));
+    check(model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
+          model.beats[51].keep == 0 && model.beats[51].last && !model.beats[51].sop, $sformatf(
+          "split without wedge: %0d beats", model.beats.size()));
 
     // resume without a second preamble times out
     start_medium();
@@ -2147,7 +2220,7 @@ module tb_model;
     drive_medium(servo_word - start, 1, 0);
     drive_medium(20, 1, 1);
     drive_medium(60, 1, 0);
-    check_search_states("resume timeout", servo_word + 20, servo_word + 20 + 16);
+    check_search_states("resume timeout", servo_word + 20, servo_word + 20 + 27);
     drive_medium(100, 0, 0);
     check(packets_in_model() == 1, $sformatf("resume timeout: %0d packets", packets_in_model()));
     packet_bits(0, bits, bad, cause);
@@ -2156,7 +2229,8 @@ module tb_model;
     check(bits.size() == 403 && bad && cause == CauseNoPreamble && wrong == 0, $sformatf(
           "resume timeout: %0d bits, %0d wrong, bad %0d, cause %0d", bits.size(), wrong, bad, cause
           ));
-    check(model.beats.size() == 51 && model.beats[50].keep == 8'h07, $sformatf(
+    check(model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
+          model.beats[51].keep == 0 && model.beats[51].last, $sformatf(
           "resume timeout: %0d beats", model.beats.size()));
 
     // a split at the sector length is no split, so the servo gate ends it
@@ -2222,8 +2296,9 @@ module tb_model;
           "STATUS after good packets is 0x%h", model.reg_read('h080)));
     read_sector(period, 0, 300, 200);
     drive_medium(100, 0, 0);
-    check(!model.freq_valid && model.reg_read('h080) == 0,
-          "frequency still valid after a bad packet");
+    check(!model.freq_valid && model.reg_read('h080) == 32'h100, $sformatf(
+          "frequency still valid after a bad packet, STATUS 0x%h, %0d packets",
+          model.reg_read('h080), packets_in_model()));
 
     // fresh after the bad packet, fresh after a zone change, then held
     read_sector(period, 0, 300, 340);
@@ -2240,8 +2315,11 @@ module tb_model;
     for (int i = 0; i < 7 && i < model.loads.size(); i++) begin
       check(model.loads[i].held == expected[i], $sformatf(
             "held frequency: load %0d held %0d", i, model.loads[i].held));
+      check(model.loads[i].start_held == expected[i], $sformatf(
+            "held frequency: load %0d started held %0d", i, model.loads[i].start_held));
       if (model.loads[i].held) begin
-        check(model.loads[i].freq_add == 0, $sformatf("held frequency: load %0d adds", i));
+        check(model.loads[i].step_after == model.loads[i].step, $sformatf(
+              "held frequency: load %0d changed the step", i));
       end
     end
     check(packets_in_model() == 7, $sformatf("held frequency: %0d packets", packets_in_model()));
@@ -2294,11 +2372,11 @@ module tb_model;
     drive_medium(start, 0, 0);
     drive_medium(int'(3000 * period / 8.0), 1, 0);
 
-    // first window ends on word start + 2, so the code moves after edge start + 12
+    // first window ends on word start + 2, so the code moves after edge start + 15
     foreach (codes[w]) begin
       if (first_change < 0 && codes[w] != 128) first_change = w;
     end
-    check(first_change == start + 12, $sformatf(
+    check(first_change == start + 15, $sformatf(
           "gain loop: first code change after edge %0d", first_change));
     ideal = int'($floor(128.0 - 32.0 * $ln(1.25) / $ln(2.0) + 0.5));
     last_code = codes[codes.size()-1];
@@ -2325,7 +2403,7 @@ module tb_model;
 
     check(model.loads.size() > 0, $sformatf("%s: no load", label));
     if (model.loads.size() == 0) return 0;
-    from = model.loads[0].word + 1;
+    from = model.loads[0].slot + 1;
 
     // G of every word from the slicer decisions
     foreach (model.trace_z[j]) begin
@@ -2381,11 +2459,11 @@ module tb_model;
     drive_medium(40, 1, 0);
     check(model.word_log[start].gain == 'h8000 && model.word_log[start+1].gain == 'h1000,
           "gain limits: start load from the zone VGA field");
-    check(model.word_log[start+10].gain == 'h1000 && model.word_log[start+11].gain == 'h8FFF,
-          $sformatf("gain limits: first tone update gives 0x%h", model.word_log[start+11].gain));
-    check(model.word_log[start+12].gain == 'h8FFF && model.word_log[start+13].gain == 'hFFFF,
-          $sformatf("gain limits: second tone update gives 0x%h", model.word_log[start+13].gain));
-    check(codes[start+11] == 16 && codes[start+12] == 'h8F && codes[start+14] == 'hFF,
+    check(model.word_log[start+13].gain == 'h1000 && model.word_log[start+14].gain == 'h8FFF,
+          $sformatf("gain limits: first tone update gives 0x%h", model.word_log[start+14].gain));
+    check(model.word_log[start+15].gain == 'h8FFF && model.word_log[start+16].gain == 'hFFFF,
+          $sformatf("gain limits: second tone update gives 0x%h", model.word_log[start+16].gain));
+    check(codes[start+14] == 16 && codes[start+15] == 'h8F && codes[start+17] == 'hFF,
           "gain limits: codes of the tone updates");
 
     // without AGC the integrator follows the zone field at once
