@@ -5,6 +5,26 @@
 /* The path is relative to this file so that the build folder does not matter. */
 #include "../../sw/nrc_regs.h"
 
+/* Fields of the revised map that the header may not define yet */
+#ifndef NRC_FREQ_TOL
+#define NRC_FREQ_TOL                        0x068u
+#endif
+#ifndef NRC_EQ_CTRL
+#define NRC_EQ_CTRL                         0x06Cu
+#endif
+#ifndef NRC_STATUS_LOAD_HELD_SHIFT
+#define NRC_STATUS_LOAD_HELD_SHIFT          8u
+#endif
+#ifndef NRC_STATUS_DELAY_SHIFT
+#define NRC_STATUS_DELAY_SHIFT              12u
+#endif
+#ifndef NRC_ZONE_CFG_RES_COUNT_SHIFT
+#define NRC_ZONE_CFG_RES_COUNT_SHIFT        16u
+#endif
+#ifndef NRC_ZONE_CFG_DELAY_SHIFT
+#define NRC_ZONE_CFG_DELAY_SHIFT            24u
+#endif
+
 /* Verilator builds this file as C++, and DPI needs C linkage. */
 #ifdef __cplusplus
 extern "C" {
@@ -30,6 +50,8 @@ int nrc_off_lock_words(void)    { return NRC_LOCK_WORDS; }
 int nrc_off_lock_thresh(void)   { return NRC_LOCK_THRESH; }
 int nrc_off_phase_adj(void)     { return NRC_PHASE_ADJ; }
 int nrc_off_eq_tap(int i)       { return NRC_EQ_TAP(i); }
+int nrc_off_freq_tol(void)      { return NRC_FREQ_TOL; }
+int nrc_off_eq_ctrl(void)       { return NRC_EQ_CTRL; }
 int nrc_off_status(void)        { return NRC_STATUS; }
 int nrc_off_nco_step(void)      { return NRC_NCO_STEP; }
 int nrc_off_vga_dc(void)        { return NRC_VGA_DC; }
@@ -76,11 +98,15 @@ int nrc_status_packet_shift(void)         { return NRC_STATUS_PACKET_SHIFT; }
 int nrc_status_hold_shift(void)           { return NRC_STATUS_HOLD_SHIFT; }
 int nrc_status_acq_state_shift(void)      { return NRC_STATUS_ACQ_STATE_SHIFT; }
 int nrc_status_freq_valid_shift(void)     { return NRC_STATUS_FREQ_VALID_SHIFT; }
+int nrc_status_load_held_shift(void)      { return NRC_STATUS_LOAD_HELD_SHIFT; }
+int nrc_status_delay_shift(void)          { return NRC_STATUS_DELAY_SHIFT; }
 int nrc_vga_dc_vga_shift(void)            { return NRC_VGA_DC_VGA_SHIFT; }
 int nrc_vga_dc_dc_shift(void)             { return NRC_VGA_DC_DC_SHIFT; }
 int nrc_zone_cfg_vga_shift(void)          { return NRC_ZONE_CFG_VGA_SHIFT; }
 int nrc_zone_cfg_win32_shift(void)        { return NRC_ZONE_CFG_WIN32_SHIFT; }
 int nrc_zone_cfg_win_count_shift(void)    { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
+int nrc_zone_cfg_res_count_shift(void)    { return NRC_ZONE_CFG_RES_COUNT_SHIFT; }
+int nrc_zone_cfg_delay_shift(void)        { return NRC_ZONE_CFG_DELAY_SHIFT; }
 int nrc_zone_acq_kp_shift(void)           { return NRC_ZONE_ACQ_KP_SHIFT; }
 int nrc_zone_acq_ep_shift(void)           { return NRC_ZONE_ACQ_EP_SHIFT; }
 int nrc_zone_acq_ki_shift(void)           { return NRC_ZONE_ACQ_KI_SHIFT; }

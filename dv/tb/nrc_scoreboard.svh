@@ -25,7 +25,6 @@ class nrc_scoreboard;
   bit            model_off;
   bit            allow_overflow;
   bit            check_latency;
-  int            latency_exempt_beat     = -1;
   int            zone;
 
   // delivered packets
@@ -110,11 +109,12 @@ class nrc_scoreboard;
       fail_test($sformatf("%s: got %s, expected %s", where, got_text, want_text));
     end
 
-    // latency from the word that produced each bit
+    // latency from the ADC word that produced each bit, which the delay line
+    // has held for D_u words
     for (int lane = 0; lane < Lanes; lane++) begin
       if (want.keep[lane]) begin
         int latency = int'(got.word - want.word[lane]);
-        if (check_latency && model_beat_index != latency_exempt_beat) begin
+        if (check_latency) begin
           if (!latency_max.exists(zone) || latency > latency_max[zone]) latency_max[zone] = latency;
           if (latency > LatencyLimit)
             fail_test($sformatf("beat %0d lane %0d: latency %0d", beats_compared, lane, latency));

@@ -110,6 +110,8 @@ typedef struct {
   int unsigned vga;
   bit          win32;
   int unsigned win_count;
+  int unsigned res_count;
+  int unsigned delay;
   int unsigned tone_inc;
   int unsigned acq_kp;
   int unsigned acq_ep;
@@ -239,6 +241,10 @@ class nrc_test_base;
     return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
   endfunction
 
+  static function int unsigned reset_delay(int z);
+    return int'($floor(11.0 * real'(z) / 15.0 + 0.5));
+  endfunction
+
   // Register reset values, with the loop entries left at zero
   function void reset_zone_setup();
     foreach (zone_setup[z]) begin
@@ -246,7 +252,9 @@ class nrc_test_base;
       setup.step        = reset_step(z);
       setup.vga         = 128;
       setup.win32       = 1'b0;
-      setup.win_count   = 3;
+      setup.win_count   = 6;
+      setup.res_count   = 6;
+      setup.delay       = reset_delay(z);
       setup.tone_inc    = reset_tone(z);
       setup.acq_kp      = 0;
       setup.acq_ep      = 0;
@@ -300,7 +308,9 @@ class nrc_test_base;
   function logic [31:0] zone_cfg_word(int z);
     return (32'(zone_setup[z].vga) << nrc_zone_cfg_vga_shift()) |
            (32'(zone_setup[z].win32) << nrc_zone_cfg_win32_shift()) |
-           (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift());
+           (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift()) |
+           (32'(zone_setup[z].res_count) << nrc_zone_cfg_res_count_shift()) |
+           (32'(zone_setup[z].delay) << nrc_zone_cfg_delay_shift());
   endfunction
 
   function logic [31:0] acq_gain_word(int z);
@@ -764,9 +774,12 @@ class nrc_test_base;
   endtask
 
   // STATUS once the input is quiet and the pipeline has drained: no attempt,
-  // no packet, no held beat, state Idle, and the frequency flag
+  // no packet, no held beat, state Idle, the frequency flag, and the last
+  // load and the delay line as the model has them
   task check_idle_status(string what);
     logic [31:0] expected = 32'(env.expected_freq_valid()) << nrc_status_freq_valid_shift();
+    expected |= 32'(env.model.last_load_held) << nrc_status_load_held_shift();
+    expected |= 32'(env.model.delay()) << nrc_status_delay_shift();
     env.reg_check(nrc_off_status(), expected, {"STATUS ", what});
   endtask
 
@@ -802,7 +815,9 @@ class nrc_test_base;
     for (int i = 0; i < Taps; i++) begin
       add_register(addrs, masks, writable, nrc_off_eq_tap(i), 32'h0000_03FF, 1'b1);
     end
-    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_00F7, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_freq_tol(), 32'h0000_FFFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_eq_ctrl(), 32'h0000_0F0F, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_F1F7, 1'b0);
     add_register(addrs, masks, writable, nrc_off_nco_step(), 32'h00FF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_vga_dc(), 32'hFFFF_00FF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_freq_int(), 32'hFFFF_FFFF, 1'b0);
@@ -812,7 +827,7 @@ class nrc_test_base;
     add_register(addrs, masks, writable, nrc_off_load_mag(), 32'h00FF_FFFF, 1'b0);
     for (int z = 0; z < Zones; z++) begin
       add_register(addrs, masks, writable, nrc_off_zone_step(z), 32'h00FF_FFFF, 1'b1);
-      add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h0000_71FF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h0F0F_F1FF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_tone(z), 32'h00FF_FFFF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_acq(z), 32'h1FFF_1FFF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_trk(z), 32'h1FFF_1FFF, 1'b1);

@@ -16,7 +16,11 @@ class nrc_test_regs_basic extends nrc_test_base;
     if (addr == nrc_off_sync_ctrl()) value[5:0] = 6'(nrc_random::range(8, 32));
     if (addr == nrc_off_sector_bits()) value[19:0] = 20'(nrc_random::range(8, 20'hF_FFFF));
     for (int z = 0; z < Zones; z++) begin
-      if (addr == nrc_off_zone_cfg(z)) value[14:12] = 3'(nrc_random::range(2, 6));
+      if (addr == nrc_off_zone_cfg(z)) begin
+        value[15:12] = 4'(nrc_random::range(2, 15));
+        value[19:16] = 4'(nrc_random::range(2, 15));
+        value[27:24] = 4'(nrc_random::range(0, 12));
+      end
     end
     return value;
   endfunction
@@ -37,9 +41,11 @@ class nrc_test_regs_basic extends nrc_test_base;
     if (addr == nrc_off_eq_tap(3)) return 32'h0000_0020;
     if (addr == nrc_off_nco_step()) return reset_step(0);
     if (addr == nrc_off_vga_dc()) return 32'h0000_0080;
+    if (addr == nrc_off_freq_tol()) return 32'd4096;
+    if (addr == nrc_off_eq_ctrl()) return 32'h0000_0403;
     for (int z = 0; z < Zones; z++) begin
       if (addr == nrc_off_zone_step(z)) return reset_step(z);
-      if (addr == nrc_off_zone_cfg(z)) return 32'h0000_3080;
+      if (addr == nrc_off_zone_cfg(z)) return (32'(reset_delay(z)) << 24) | 32'h0006_6080;
       if (addr == nrc_off_zone_tone(z)) return reset_tone(z);
     end
     return 32'h0;
@@ -102,11 +108,13 @@ class nrc_test_regs_basic extends nrc_test_base;
 
     // refused accesses
     foreach (addrs[i]) if (!writable[i]) expect_error(1'b1, addrs[i], 4'hF, "RO");
-    unmapped = '{'h068, 'h07C, 'h0A0, 'h0FC, 'h11C, 'h13C, 'h2FC, 'h300};
-    unmapped = {unmapped, 'h30C, 'h400, 'h800, 'hFFC};
+    unmapped = '{'h070, 'h07C, 'h0A0, 'h0BC, 'h0C8, 'h0FC, 'h11C, 'h13C, 'h2FC, 'h380};
+    unmapped = {unmapped, 'h38C, 'h400, 'h800, 'hFFC};
+    // the servo registers are left to their own tests
     repeat (24) begin
       int unsigned addr = $urandom % 4096;
-      if (!is_mapped(addr)) unmapped.push_back(addr);
+      bit servo = addr inside {['h0C0 : 'h0FF], ['h300 : 'h37F]};
+      if (!is_mapped(addr) && !servo) unmapped.push_back(addr);
     end
     foreach (unmapped[i]) begin
       if (is_mapped(unmapped[i])) fail_test($sformatf("0x%03x is in the map", unmapped[i]));

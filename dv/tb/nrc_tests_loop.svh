@@ -5,9 +5,10 @@
 // =============================================================================
 // Closed-loop helpers
 // =============================================================================
-// Tests of one function (splits, loss of lock, timeouts, gate drops) run in
-// zones up to 10, where acquisition with the zone table is dependable at
-// 30 dB. The top zones are left to uc1_random, gate_sweep, loop_response and
+// Tests of one function (loss of lock, timeouts, gate drops) run in zones up
+// to 10, where acquisition with the zone table is dependable at 30 dB. Split
+// sectors also run in the top zone, whose delay line is the longest. The top
+// zones are otherwise left to uc1_random, gate_sweep, loop_response and
 // acq_stats, which measure how well the loops perform there.
 class nrc_loop_test extends nrc_test_base;
 
@@ -147,15 +148,13 @@ class nrc_loop_test extends nrc_test_base;
   endfunction
 
   // Written preamble bit sampled first by the load word, and the phase and
-  // frequency errors the load left. The load word runs at S, and dF joins
-  // the step from the next word on.
+  // frequency errors the load left. The load word runs at S, and the load's
+  // B and F set the step from the next slot on.
   function void load_errors(nrc_sector_plan plan, nrc_load_t load, output real load_bit,
                             output real phase_error, output real frequency_error);
     real    instant = instant_of(load.word, load.phase);
     real    cells = written_cell(plan, instant);
-    longint after = longint'(load.step) + (longint'(load.freq_add) >>> 8);
-    if (after < StepMin) after = StepMin;
-    if (after > StepMax) after = StepMax;
+    longint after = longint'(load.step_after);
     load_bit = cells + eq_case.phase;
     phase_error = cell_error(cells);
     frequency_error = (real'(after) / real'(1 << StepFrac) - plan.samples_per_bit) /
@@ -194,8 +193,10 @@ class nrc_loop_test extends nrc_test_base;
   // ===========================================================================
   // One sector with its load checks
   // ===========================================================================
-  // Runs a whole sector and checks that exactly one load served it, held or
-  // not as the frequency flag says, and that no bit slipped. Returns the load.
+  // Runs a whole sector and checks that exactly one load served it, after a
+  // start that kept the frequency or not as the flag says, and that no bit
+  // slipped. Whether the load then kept it depends on FREQ_TOL. Returns the
+  // load.
   task run_sector(nrc_sector_plan plan, string what, output nrc_load_t load);
     nrc_load_t found           [$];
     bit        held;
@@ -211,15 +212,15 @@ class nrc_loop_test extends nrc_test_base;
     loads_of(plan, found);
     if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
     load = found[0];
-    if (load.held != held)
-      fail_test($sformatf("%s: load held %0d, expected %0d", what, load.held, held));
+    if (load.start_held != held)
+      fail_test($sformatf("%s: start held %0d, expected %0d", what, load.start_held, held));
     load_errors(plan, load, load_bit, phase_error, frequency_error);
     worst  = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
     report = $sformatf("%s: load at preamble bit %.1f", what, load_bit);
     report = {report, $sformatf(", phase error %.3f bit", phase_error)};
     report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
     report = {report, $sformatf(", worst phase %.3f bit", worst)};
-    if (held) report = {report, ", held"};
+    if (held) report = {report, load.held ? ", held" : ", held start, measured"};
     $display("%s", report);
     check_loop_registers(what);
     env.model.word_log.delete();
@@ -308,10 +309,11 @@ class nrc_test_half_bit_phase extends nrc_loop_test;
 
   // Gate offset, in bits after the preamble start, that puts the bit nearest
   // lane 0 of the load word half a bit away when every window hits. The
-  // windows start at the word after the start word.
+  // windows start at the word after the start word, and the load word is
+  // 12 - D_u words after the last one.
   function real half_bit_offset(int z);
     int  window = zone_setup[z].win32 ? 32 : 16;
-    real load_words = real'(window * zone_setup[z].win_count / 8 + 9);
+    real load_words = real'(window * zone_setup[z].win_count / 8 + 12 - zone_setup[z].delay);
     real base = eq_case.phase - 0.5 - 8.0 * load_words / samples_per_bit;
     return base - $floor(base) + 4.0;
   endfunction
@@ -356,7 +358,7 @@ class nrc_test_half_bit_phase extends nrc_loop_test;
     load = found[0];
 
     // every window hit, so the load word follows from the gate rise alone
-    load_word = plan.gate_rise + window * zone_setup[z].win_count / 8 + 9;
+    load_word = plan.gate_rise + window * zone_setup[z].win_count / 8 + 12 - zone_setup[z].delay;
     if (load.word != load_word)
       fail_test($sformatf("%s: load at word %0d, expected %0d", what, load.word, load_word));
     step = load.step;
@@ -465,15 +467,17 @@ class nrc_test_gate_drop_acquire extends nrc_loop_test;
     sector_bits = 1024;
     program_sync();
 
-    // in Search after the first window, and in Load five words ahead of the
-    // load word, with the windows starting at the word after the rise
+    // in Search after the first window, and in Load on the word after the
+    // load word, with the windows starting at the word after the rise and
+    // the load word 12 - D_u words after the last window
     foreach (zones[i]) begin
       int z = zones[i];
       int window_words = zone_setup[z].win32 ? 4 : 2;
       int found_word = window_words * zone_setup[z].win_count;
       string what = $sformatf("zone %0d, drop in", z);
       drop_case(z, window_words + 1, nrc_acq_state_search(), {what, " Search"});
-      drop_case(z, found_word + 5, nrc_acq_state_load(), {what, " Load"});
+      drop_case(z, found_word + 13 - int'(zone_setup[z].delay), nrc_acq_state_load(),
+                {what, " Load"});
     end
   endtask
 
@@ -501,7 +505,7 @@ class nrc_test_two_sectors_offset extends nrc_loop_test;
     first = loop_plan(ExpectGood, 0.004, random_offset(8.0));
     first.writer = new_writer(sector_bits);
     run_sector(first, {what, ", +0.4 %"}, load);
-    if (load.held) fail_test($sformatf("%s: the first sector started held", what));
+    if (load.start_held) fail_test($sformatf("%s: the first sector started held", what));
     check_frequency(first, frequency_tolerance, {what, ", after +0.4 %"});
 
     // a wedge with the read gate low leaves the flag set
@@ -514,8 +518,12 @@ class nrc_test_two_sectors_offset extends nrc_loop_test;
 
     second = loop_plan(ExpectGood, -0.004, random_offset(8.0));
     second.writer = new_writer(sector_bits);
+    // the start keeps the frequency, and the load measures one 0.8 % away,
+    // far beyond FREQ_TOL, so it takes the measurement
     run_sector(second, {what, ", -0.4 % from the held frequency"}, load);
-    if (!load.held) fail_test($sformatf("%s: the second sector did not keep the frequency", what));
+    if (!load.start_held)
+      fail_test($sformatf("%s: the second sector did not start held", what));
+    if (load.held) fail_test($sformatf("%s: the load kept a frequency 0.8 %% off", what));
     check_frequency(second, frequency_tolerance, {what, ", after -0.4 %"});
   endtask
 
@@ -534,7 +542,10 @@ class nrc_test_split_sector extends nrc_loop_test;
 
   real offset;
 
-  task run_split(int z, string what);
+  // One split sector in zone z whose pre-wedge beat has the given number of
+  // live lanes (1 to 8), or a random number for 0. Every bit of both parts
+  // is held to the latency bound.
+  task run_split(int z, int lanes, string what);
     nrc_sector_plan plan;
     nrc_load_t      found        [$];
     real            worst_first;
@@ -543,14 +554,11 @@ class nrc_test_split_sector extends nrc_loop_test;
 
     env.wait_quiet();
     sector_bits = nrc_random::range(1024, 3072);
-    split_bits  = nrc_random::range(64, sector_bits - 64);
+    split_bits  = nrc_random::range(64, sector_bits - 72);
+    if (lanes > 0) split_bits = (split_bits / 8) * 8 + lanes % 8;
     program_sync();
     select_loop_zone(z);
 
-    // The beat that holds the last bit before the wedge waits until the
-    // resume shows whether it ends the packet, so that beat alone is let off
-    // the latency bound.
-    env.scoreboard.latency_exempt_beat = int'((split_bits - 1) / 8);
     held = env.expected_freq_valid();
     offset = random_offset(0.004);
     plan = loop_plan(ExpectGood, offset, random_offset(8.0));
@@ -560,37 +568,39 @@ class nrc_test_split_sector extends nrc_loop_test;
     schedule_split(plan, nrc_random::range(24, 64));
     finish_plans();
 
-    // a load at the start, held as the flag says, and a phase-only load
-    // after the wedge
+    // a load at the start, after a held start as the flag says, and a
+    // phase-only load after the wedge
     loads_of(plan, found);
     if (found.size() != 2) fail_test($sformatf("%s: %0d loads", what, found.size()));
-    if (found[0].held != held || !found[1].held)
-      fail_test($sformatf("%s: loads held %0d and %0d", what, found[0].held, found[1].held));
+    if (found[0].start_held != held || found[0].resume || !found[1].resume || !found[1].held)
+      fail_test($sformatf("%s: loads started held %0d, resume %0d and %0d, held %0d", what,
+                          found[0].start_held, found[0].resume, found[1].resume, found[1].held));
     if (found[0].word >= plan.servo_rise || found[1].word < plan.servo_fall)
       fail_test($sformatf("%s: loads at words %0d and %0d", what, found[0].word, found[1].word));
     worst_first  = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
     worst_second = check_no_slip(plan, found[1], plan.gate_end, plan.resync.nrz.size(), what);
     check_loop_registers(what);
-    $display("%s: %0d + %0d bits, wedge of %0d words, worst phase %.3f and %.3f bit", what,
-             split_bits, sector_bits - split_bits, plan.servo_fall - plan.servo_rise, worst_first,
-             worst_second);
+    $display("%s: %0d + %0d bits, %0d lanes before the wedge, wedge of %0d words, worst phase %.3f and %.3f bit",
+             what, split_bits, sector_bits - split_bits, (split_bits - 1) % 8 + 1,
+             plan.servo_fall - plan.servo_rise, worst_first, worst_second);
     env.model.word_log.delete();
   endtask
 
   virtual task body();
     setup_loops();
     env.scoreboard.check_latency = 1'b1;
-    run_split(0, "zone 0");
-    run_split(10, "zone 10");
-    for (int i = 0; i < 2; i++) begin
-      int z = nrc_random::range(1, 9);
-      run_split(z, $sformatf("zone %0d", z));
+    run_split(0, 0, "zone 0");
+    run_split(Zones - 1, 0, $sformatf("zone %0d", Zones - 1));
+    begin
+      int z = nrc_random::range(1, Zones - 2);
+      run_split(z, 1, $sformatf("zone %0d, one lane", z));
+      z = nrc_random::range(1, Zones - 2);
+      run_split(z, 8, $sformatf("zone %0d, eight lanes", z));
     end
 
     // the next sector in the same zone is whole again, and starts from the
     // frequency the split one left
     env.wait_quiet();
-    env.scoreboard.latency_exempt_beat = -1;
     split_bits = 0;
     sector_bits = 1024;
     program_sync();
