@@ -737,6 +737,7 @@ module tb_model;
     bit          intent_bad;
     int          write_addr;
     logic [31:0] write_data;
+    int          delay_after;
   } plan_t;
 
   typedef struct {
@@ -946,6 +947,10 @@ module tb_model;
       for (int w = 0; w < read_words; w++) begin
         drive_word(1, servo_word >= 0 && w >= servo_word, p);
       end
+      if (plan.delay_after >= 0) begin
+        check(model.delay() == plan.delay_after && model.reg_read('h080) >> 12 == plan.delay_after,
+              $sformatf("plan %0d: delay %0d, expected %0d", p, model.delay(), plan.delay_after));
+      end
       if (plan.servo_at_end) drive_word(0, 1, p);
     end
     repeat (200) drive_word(0, 0, -1);
@@ -1077,6 +1082,7 @@ module tb_model;
     plan.intent_bad = intent_bad;
     plan.write_addr = -1;
     plan.write_data = 0;
+    plan.delay_after = -1;
     return plan;
   endfunction
 
@@ -1248,6 +1254,60 @@ module tb_model;
     plans.push_back(plan);
     drive_plans();
     compare_beats("outcomes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // 1.0 sample per bit through a delay line that grows and shrinks between
+  // sectors. The beats, with the words of their bits, match the written data
+  // whatever the delay.
+  // ---------------------------------------------------------------------------
+  task automatic scenario_delay_line();
+    int    delays[6] = '{12, 0, 7, 12, 3, 5};
+    int    gaps  [6] = '{60, 12, 30, 20, 12, 40};
+    plan_t plan;
+
+    start_scenario();
+    adc_target = '{1, 0, -1, 0};
+    det_target = adc_target;
+    unit = 15;
+    mode = 1;
+    delay = 0;
+    offset = 0;
+    load_spacing = 1;
+    load_lane = 0;
+    preset_mode = 1;
+    write_reg('h004, 32'h0000_0215);
+    write_reg('h1A0, 32'h0040_0000);
+    write_reg('h010, 32'h000F_0701);
+    write_reg('h040, 32);
+    write_reg('h04C, 0);
+    write_reg('h014, 32'h0000_B38F);
+    write_reg('h020, 600);
+
+    // each new DELAY is taken after twelve words with the read gate low
+    foreach (delays[i]) begin
+      plan = plan_of(gaps[i], 3, 1, 3 + 144 + 600 + 40, 0, 0);
+      plan.write_addr = 'h1A4;
+      plan.write_data = 32'h0006_6080 | (32'(delays[i]) << 24);
+      plan.delay_after = delays[i];
+      plans.push_back(plan);
+    end
+
+    // after eleven, or between queued attempts, the delay is kept
+    plan = plan_of(11, 3, 1, 3 + 144 + 600 + 40, 0, 0);
+    plan.write_addr = 'h1A4;
+    plan.write_data = 32'h0C06_6080;
+    plan.delay_after = 5;
+    plans.push_back(plan);
+    plan = plan_of(2, 0, 1, 144 + 600 + 16, 0, 0);
+    plan.delay_after = 5;
+    plans.push_back(plan);
+    plans.push_back(plan_of(1, 0, 0, 16, 3, 1));
+    plan = plan_of(12, 0, 1, 144 + 600 + 16, 0, 0);
+    plan.delay_after = 12;
+    plans.push_back(plan);
+    drive_plans();
+    compare_beats("delay line");
   endtask
 
   // ===========================================================================
@@ -2519,6 +2579,7 @@ module tb_model;
       scenario_dc();
       scenario_epr4();
       scenario_outcomes();
+      scenario_delay_line();
     end
     if (test_name != "datapath") begin
       check_cordic();
