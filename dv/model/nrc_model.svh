@@ -7,13 +7,13 @@
 // =============================================================================
 class nrc_model_attempt;
 
-  longint        start        = -1;
-  longint        stop         = -1;
-  int            stop_cause   = CauseReadEarly;
-  longint        suspend      = -1;
-  longint        resume       = -1;
-  longint        lock         = -1;
-  longint        found        [2] = '{-1, -1};
+  longint        start           = -1;
+  longint        stop            = -1;
+  int            stop_cause      = CauseReadEarly;
+  longint        suspend         = -1;
+  longint        resume          = -1;
+  longint        lock            = -1;
+  longint        found       [2] = '{-1, -1};
   longint        sector_bits;
   longint        split_bits;
   logic   [31:0] pattern;
@@ -85,9 +85,9 @@ class nrc_model;
   // Front end, on the captured words
   // ---------------------------------------------------------------------------
   longint                  words;
-  int                      samples_captured    [ 8];
+  int                      samples_captured    [   8];
   int                      dc;
-  int                      dc_back             [ 2];
+  int                      dc_back             [   2];
   int                      low_run;
 
   // captured words with their sideband and DC estimate, by word mod Ring
@@ -100,9 +100,9 @@ class nrc_model;
   // Delay line, and the words of the last three slots
   // ---------------------------------------------------------------------------
   int                      delay_used;
-  int                      samples_now         [ 8];
-  int                      samples_last        [ 8];
-  int                      samples_older       [ 8];
+  int                      samples_now         [   8];
+  int                      samples_last        [   8];
+  int                      samples_older       [   8];
   int                      dc_now;
   int                      dc_last;
   longint                  slot_word_now;
@@ -115,11 +115,11 @@ class nrc_model;
   int unsigned             step_word;
   longint                  bits_produced;
   int                      last_count;
-  int                      last_index          [ 8];
-  int                      last_phase          [ 8];
+  int                      last_index          [   8];
+  int                      last_phase          [   8];
   int                      held_count;
-  int                      held_index          [ 8];
-  int                      held_phase          [ 8];
+  int                      held_index          [   8];
+  int                      held_phase          [   8];
 
   // ---------------------------------------------------------------------------
   // Slot t - 1 as stamped by the NCO
@@ -139,7 +139,7 @@ class nrc_model;
   nrc_ref_eq               eq;
   nrc_ref_slicer           slicer;
   nrc_ref_det              det;
-  longint                  det_words           [ $];
+  longint                  det_words           [   $];
   int                      z_previous;
   int                      c_previous;
 
@@ -151,13 +151,13 @@ class nrc_model;
   longint                  freq;
   int unsigned             gain;
   logic             [ 7:0] vga;
-  bit                      word_active         [];
-  longint                  word_phase_sum      [];
-  longint                  word_gain_sum       [];
-  longint                  word_prop           [];
-  longint                  word_integ          [];
-  bit                      word_tone_hit       [];
-  longint                  word_tone           [];
+  bit                      word_active         [  ];
+  longint                  word_phase_sum      [  ];
+  longint                  word_gain_sum       [  ];
+  longint                  word_prop           [  ];
+  longint                  word_integ          [  ];
+  bit                      word_tone_hit       [  ];
+  longint                  word_tone           [  ];
 
   // ---------------------------------------------------------------------------
   // Acquisition machine on the captured words
@@ -173,7 +173,7 @@ class nrc_model;
   bit                      start_held;
   int                      required;
   bit                      gain_load_pending;
-  nrc_slot_event           slot_events         [ $];
+  nrc_slot_event           slot_events         [   $];
 
   // correlator
   longint                  search_sample;
@@ -185,8 +185,8 @@ class nrc_model;
   longint                  image_im;
   int                      windows_done;
   int                      hits;
-  int                      psi_history         [ $];
-  longint                  first_history       [ $];
+  int                      psi_history         [   $];
+  longint                  first_history       [   $];
   int unsigned             magnitude_last;
 
   // ---------------------------------------------------------------------------
@@ -208,7 +208,7 @@ class nrc_model;
   bit                      last_load_held;
   int unsigned             last_load_phase;
   int unsigned             last_load_magnitude;
-  nrc_load_t               loads               [ $];
+  nrc_load_t               loads               [   $];
 
   // loss of lock
   int                      lock_count;
@@ -216,7 +216,7 @@ class nrc_model;
   bit                      lock_done;
   longint                  lock_due;
   nrc_model_attempt        lock_due_owner;
-  longint                  lock_events         [ $];
+  longint                  lock_events         [   $];
 
   // ---------------------------------------------------------------------------
   // Framer, decided bits from index bits_base on
@@ -506,8 +506,17 @@ class nrc_model;
 
   // HOLD reads zero because the model takes TREADY as always high.
   function logic [31:0] status_word();
-    return {16'd0, 4'(delay_used), 3'd0, last_load_held, freq_valid, 3'(acq_state), 2'd0,
-            packet_open(), attempt_open()};
+    return {
+      16'd0,
+      4'(delay_used),
+      3'd0,
+      last_load_held,
+      freq_valid,
+      3'(acq_state),
+      2'd0,
+      packet_open(),
+      attempt_open()
+    };
   endfunction
 
   function void apply_config();
@@ -601,6 +610,11 @@ class nrc_model;
 
   function int delay();
     return delay_used;
+  endfunction
+
+  // read gate of the word in the latest slot
+  function bit slot_read_gate();
+    return last_read_gate;
   endfunction
 
   // Value on vga_code_o after the last word's capture edge. Without AGC it
@@ -744,8 +758,7 @@ class nrc_model;
     if (searching) correlate(w);
   endfunction
 
-  function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind,
-                                   nrc_model_attempt attempt);
+  function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind, nrc_model_attempt attempt);
     nrc_slot_event event_item = new();
     event_item.slot = slot;
     event_item.kind = kind;
@@ -905,7 +918,7 @@ class nrc_model;
 
   // The result is applied in slot w + 12, which holds word w + 12 - D_u.
   function void schedule_load(longint w, int count, int unsigned tone_inc);
-    int            psi         [$];
+    int            psi                                                          [$];
     longint        first;
     longint        load_word = w + FoundDelay - delay_used;
     longint        load_sample = 8 * load_word;
@@ -1003,7 +1016,7 @@ class nrc_model;
   // event of an attempt that has already ended is void.
   function void apply_slot_events(longint t, longint first, output bit preset_load,
                                   output bit loop_load);
-    nrc_slot_event due[$];
+    nrc_slot_event due [$];
     nrc_slot_event kept[$];
 
     preset_load = 0;

@@ -923,7 +923,9 @@ module tb_model;
     // Slot w holds word w - D_u. Repeated words add bits, so the count is
     // checked only until the delay first changes.
     delay_seen |= model.delay() != 0;
-    if (!delay_seen) check(model.bit_count() == bits, $sformatf("bit count after word %0d", words - 1));
+    if (!delay_seen) begin
+      check(model.bit_count() == bits, $sformatf("bit count after word %0d", words - 1));
+    end
     if (words - 1 - model.delay() >= 0) begin
       check(model.nco_phase() == phase_after[words-1-model.delay()], $sformatf(
             "phase after word %0d", words - 1));
@@ -1689,7 +1691,8 @@ module tb_model;
     model.reg_write('h010, 32'h0008_0701);
     model.reg_write('h014, Mark);
     model.reg_write('h02C, 64);
-    model.reg_write(block + 'h4, 32'h80 | (32'(win32) << 8) | (32'(count) << 12) |
+    model.reg_write(block + 'h4,
+                    32'h80 | (32'(win32) << 8) | (32'(count) << 12) |
                     (32'(count) << 16) | (32'(delay_words) << 24));
     model.reg_write(block + 'hC, acq_gains);
     model.reg_write(block + 'h10, trk_gains);
@@ -1777,8 +1780,15 @@ module tb_model;
     real step_bound;
     longint distance;
 
-    label = $sformatf("zone %0d, %0d windows of %0d, offset %.4f, phase %.2f, delay %0d", zone,
-                      count, size, offset, fraction, delay_words);
+    label = $sformatf(
+        "zone %0d, %0d windows of %0d, offset %.4f, phase %.2f, delay %0d",
+        zone,
+        count,
+        size,
+        offset,
+        fraction,
+        delay_words
+    );
     start_medium();
     setup_loop(zone, win32, count, thresh, 0, 0, delay_words);
     track = new(8.0 * start - (4.0 + fraction) * period, period);
@@ -1810,8 +1820,13 @@ module tb_model;
       else if (t <= load_slot + 1) expected = StateLoad;
       else if (entry.first_bit < load.first_bit + 256) expected = StateAcquire;
       check(entry.state == expected && entry.word == t - ((t < start) ? 0 : delay_words), $sformatf(
-            "%s: slot %0d holds word %0d in state %0d, expected %0d", label, t, entry.word,
-            entry.state, expected));
+            "%s: slot %0d holds word %0d in state %0d, expected %0d",
+            label,
+            t,
+            entry.word,
+            entry.state,
+            expected
+            ));
     end
 
     // phase of the first loaded bit and the loaded frequency
@@ -2149,34 +2164,41 @@ module tb_model;
   // ===========================================================================
   // Split sector, resumed at a new phase with a phase-only load
   // ===========================================================================
-  task automatic check_split_sector();
-    real     period = zone_period(0) * 1.003;
+  task automatic check_split_sector(int zone, int delay_words, int split, int sector,
+                                    int resume_count);
+    real     period = zone_period(zone) * 1.003;
     int      start = 30;
-    int      servo_word = start + 160;
+    int      servo_word = start + int'((128 + 16 + split + 100) * period / 8.0);
     int      resume_word = servo_word + 25;
+    int      second = sector - split;
+    int      first_beats = (split + 7) / 8;
+    int      second_beats = (second + 7) / 8;
+    string   label = $sformatf("split in zone %0d at %0d of %0d", zone, split, sector);
     rc_track first_part;
     rc_track second_part;
-    bit      bits                            [$];
+    bit      bits                                                                      [$];
     bit      bad;
     int      cause;
     int      wrong = 0;
     real     error;
 
     start_medium();
-    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
-    model.reg_write('h020, 1000);
-    model.reg_write('h024, 403);
+    setup_loop(zone, 0, 3, hit_threshold(16), AcqGains, TrkGains, delay_words);
+    model.reg_write('h104 + 32 * zone,
+                    32'h0000_3080 | (32'(resume_count) << 16) | (32'(delay_words) << 24));
+    model.reg_write('h020, sector);
+    model.reg_write('h024, split);
 
     first_part = new(8.0 * start - 4.4 * period, period);
     first_part.write_preamble(128);
     first_part.write_mark(Mark, 16);
-    first_part.write_data(403, 1);
+    first_part.write_data(split, 1);
     first_part.write_data(120, 0);
     first_part.to_time = 8.0 * servo_word;
     second_part = new(8.0 * resume_word - 3.7 * period, period);
-    second_part.write_preamble(128);
+    second_part.write_preamble(128 + 16 * resume_count);
     second_part.write_mark(Mark, 16);
-    second_part.write_data(597, 1);
+    second_part.write_data(second, 1);
     second_part.write_data(40, 0);
     tracks.push_back(first_part);
     tracks.push_back(second_part);
@@ -2184,39 +2206,54 @@ module tb_model;
     drive_medium(start, 0, 0);
     drive_medium(servo_word - start, 1, 0);
     drive_medium(resume_word - servo_word, 1, 1);
-    drive_medium(int'((128 + 16 + 597 + 40) * period / 8.0), 1, 0);
+    drive_medium(int'((128 + 16 * resume_count + 16 + second + 40) * period / 8.0), 1, 0);
     drive_medium(100, 0, 0);
 
-    check(packets_in_model() == 1, $sformatf("split: %0d packets", packets_in_model()));
+    check(packets_in_model() == 1, $sformatf("%s: %0d packets", label, packets_in_model()));
     packet_bits(0, bits, bad, cause);
-    check(bits.size() == 1000 && !bad, $sformatf(
-          "split: %0d bits, bad %0d, cause %0d", bits.size(), bad, cause));
+    check(bits.size() == sector && !bad, $sformatf(
+          "%s: %0d bits, bad %0d, cause %0d", label, bits.size(), bad, cause));
     for (int j = 0; j < bits.size(); j++) begin
-      wrong += bits[j] != ((j < 403) ? first_part.data[j] : second_part.data[j-403]);
+      wrong += bits[j] != ((j < split) ? first_part.data[j] : second_part.data[j-split]);
     end
-    check(wrong == 0, $sformatf("split: %0d wrong bits", wrong));
-    // the pre-wedge beat leaves with its three lanes, the second part starts
+    check(wrong == 0, $sformatf("%s: %0d wrong bits", label, wrong));
+
+    // the pre-wedge beat leaves with its live lanes, the second part starts
     // a new beat
-    check(model.beats.size() == 51 + 75, $sformatf("split: %0d beats", model.beats.size()));
+    check(model.beats.size() == first_beats + second_beats, $sformatf(
+          "%s: %0d beats", label, model.beats.size()));
     foreach (model.beats[i]) begin
-      logic [7:0] keep = (i == 50) ? 8'h07 : (i == 125) ? 8'h1F : 8'hFF;
-      check(model.beats[i].keep == keep && model.beats[i].last == (i == 125), $sformatf(
-            "split: beat %0d has TKEEP 0x%h, last %0d", i, model.beats[i].keep,
-            model.beats[i].last));
+      bit         last = i == first_beats + second_beats - 1;
+      logic [7:0] keep = 8'hFF;
+      if (i == first_beats - 1) keep = 8'hFF >> (7 - (split - 1) % 8);
+      if (last) keep = 8'hFF >> (7 - (second - 1) % 8);
+      check(
+          model.beats[i].keep == keep && model.beats[i].last == last &&
+            model.beats[i].sop == (i == 0),
+          $sformatf(
+          "%s: beat %0d has TKEEP 0x%h, last %0d",
+          label,
+          i,
+          model.beats[i].keep,
+          model.beats[i].last
+          ));
     end
 
-    check(model.loads.size() == 2, $sformatf("split: %0d loads", model.loads.size()));
+    check(model.loads.size() == 2, $sformatf("%s: %0d loads", label, model.loads.size()));
     if (model.loads.size() != 2) return;
-    check(!model.loads[0].held && model.loads[1].held && model.loads[1].resume &&
-          model.loads[1].step_after == model.loads[1].step, "split: resume load is not phase only");
-    check(model.loads[1].word == resume_word + 6 + 12, $sformatf(
-          "split: resume load on word %0d", model.loads[1].word));
-    for (int w = servo_word; w < resume_word; w++) begin
-      check(model.word_log[w].state == StateWedge && !model.word_log[w].active, $sformatf(
-            "split: word %0d not in Wedge", w));
+    check(
+        !model.loads[0].held && model.loads[1].held && model.loads[1].resume &&
+          model.loads[1].step_after == model.loads[1].step && model.loads[1].windows ==
+          resume_count,
+        $sformatf("%s: resume load is not phase only", label));
+    check(model.loads[1].word == resume_word + 2 * resume_count + 12 - delay_words, $sformatf(
+          "%s: resume load on word %0d", label, model.loads[1].word));
+    for (int t = servo_word + delay_words; t < resume_word + delay_words; t++) begin
+      check(model.word_log[t].state == StateWedge && !model.word_log[t].active, $sformatf(
+            "%s: slot %0d not in Wedge", label, t));
     end
     error = first_bit_error(second_part, model.word_log[model.loads[1].slot]);
-    check(abs_real(error) < 0.03, $sformatf("split: resumed phase off by %.4f bit", error));
+    check(abs_real(error) < 0.03, $sformatf("%s: resumed phase off by %.4f bit", label, error));
   endtask
 
   // ===========================================================================
@@ -2263,9 +2300,10 @@ module tb_model;
           bad,
           cause
           ));
-    check(model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
-          model.beats[51].keep == 0 && model.beats[51].last && !model.beats[51].sop, $sformatf(
-          "split without wedge: %0d beats", model.beats.size()));
+    check(
+        model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
+          model.beats[51].keep == 0 && model.beats[51].last && !model.beats[51].sop,
+        $sformatf("split without wedge: %0d beats", model.beats.size()));
 
     // resume without a second preamble times out
     start_medium();
@@ -2289,9 +2327,10 @@ module tb_model;
     check(bits.size() == 403 && bad && cause == CauseNoPreamble && wrong == 0, $sformatf(
           "resume timeout: %0d bits, %0d wrong, bad %0d, cause %0d", bits.size(), wrong, bad, cause
           ));
-    check(model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
-          model.beats[51].keep == 0 && model.beats[51].last, $sformatf(
-          "resume timeout: %0d beats", model.beats.size()));
+    check(
+        model.beats.size() == 52 && model.beats[50].keep == 8'h07 && !model.beats[50].last &&
+          model.beats[51].keep == 0 && model.beats[51].last,
+        $sformatf("resume timeout: %0d beats", model.beats.size()));
 
     // a split at the sector length is no split, so the servo gate ends it
     start_medium();
@@ -2358,7 +2397,11 @@ module tb_model;
     drive_medium(100, 0, 0);
     check(!model.freq_valid && model.reg_read('h080) == 32'h100, $sformatf(
           "frequency still valid after a bad packet, STATUS 0x%h, %0d packets",
-          model.reg_read('h080), packets_in_model()));
+          model.reg_read(
+              'h080
+          ),
+          packets_in_model()
+          ));
 
     // fresh after the bad packet, fresh after a zone change, then held
     read_sector(period, 0, 300, 340);
@@ -2591,7 +2634,10 @@ module tb_model;
       check_loss_of_lock();
       check_no_preamble();
       check_timeout_with_mark();
-      check_split_sector();
+      check_split_sector(0, 0, 403, 1000, 3);
+      check_split_sector(15, 11, 400, 1000, 4);
+      check_split_sector(15, 11, 401, 1000, 5);
+      check_split_sector(6, 4, 650, 1300, 2);
       check_split_ends();
       check_held_frequency();
       check_gain_loop();

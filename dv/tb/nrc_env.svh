@@ -20,7 +20,7 @@ class nrc_env;
   logic             [7:0] last_code;
   bit                     code_seen;
 
-  // NCO bits per word with the read gate high
+  // NCO bits per slot whose word has the read gate high
   int                     bits_per_word[int];
 
   // CTRL.ZONE as written, and the packet count when it last changed
@@ -113,7 +113,7 @@ class nrc_env;
       bits_before = model.bit_count();
       model.step(adc, read_gate, servo_gate);
       produced = int'(model.bit_count() - bits_before);
-      if (read_gate) bits_per_word[produced]++;
+      if (model.slot_read_gate()) bits_per_word[produced]++;
       scoreboard.compare();
     end
   endtask

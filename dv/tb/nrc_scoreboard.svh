@@ -18,7 +18,7 @@ class nrc_scoreboard;
   nrc_model      model;
 
   // delivered, not yet compared
-  nrc_dut_beat_t pending            [$];
+  nrc_dut_beat_t pending           [$];
 
   // rules in force, and beats left unchecked for a run against the written
   // data alone
@@ -28,7 +28,7 @@ class nrc_scoreboard;
   int            zone;
 
   // delivered packets
-  nrc_packet     packets            [$];
+  nrc_packet     packets           [$];
   nrc_packet     open_packet;
 
   // beats of the model packet consumed, and whether the rest was replaced

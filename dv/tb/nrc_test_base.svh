@@ -285,12 +285,16 @@ class nrc_test_base;
 
   // Acquisition entries of every zone from the table, with thresholds from
   // the expected preamble magnitude. The threshold keeps a window that is
-  // partly before the preamble out of the fit.
+  // partly before the preamble out of the fit. A resume searches with as
+  // many windows as a start, because the six of the reset value would put
+  // the load of a 128-bit resync preamble past its mark in the WIN32 zones.
+  // The delay line keeps its reset value.
   function void loop_zone_setup();
     foreach (zone_setup[z]) begin
       int window;
       zone_setup[z].win32       = zone_table[z][0] != 0;
       zone_setup[z].win_count   = zone_table[z][1];
+      zone_setup[z].res_count   = zone_table[z][1];
       zone_setup[z].acq_kp      = zone_table[z][2];
       zone_setup[z].acq_ep      = zone_table[z][3];
       zone_setup[z].acq_ki      = zone_table[z][4];

@@ -97,6 +97,14 @@ class nrc_edge_test extends nrc_test_base;
     if (env.vif.tlast) last_words.push_back(env.word);
   endfunction
 
+  // The NCO track counts words as slots, so the zone runs without a delay
+  // line.
+  task program_undelayed_zone(int z);
+    zone_setup[z].delay = 0;
+    env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
+    program_zone(z);
+  endtask
+
   // ===========================================================================
   // Placement
   // ===========================================================================
@@ -299,7 +307,8 @@ class nrc_test_overflow_first_packet extends nrc_edge_test;
 
   function logic [31:0] status_word(bit hold, bit freq_valid);
     return (32'(hold) << nrc_status_hold_shift()) |
-           (32'(freq_valid) << nrc_status_freq_valid_shift());
+           (32'(freq_valid) << nrc_status_freq_valid_shift()) |
+           (32'(env.model.delay()) << nrc_status_delay_shift());
   endfunction
 
   task configure();
@@ -474,7 +483,7 @@ class nrc_test_read_gate_sweep extends nrc_edge_test;
     // Zones 0 and 8 give a whole even number of bits per word, which leaves
     // half the residues of B out of reach.
     do zone = nrc_random::range(1, Zones - 1); while (zone == 8);
-    program_zone(zone);
+    program_undelayed_zone(zone);
     step = zone_step(zone);
     start_monitor();
 
@@ -778,7 +787,7 @@ class nrc_test_end_alignment_train extends nrc_edge_test;
     window_high = 400;
     sector_bits = nrc_random::range(8, LongestSector);
     program_datapath();
-    program_zone(nrc_random::range(1, 4));
+    program_undelayed_zone(nrc_random::range(1, 4));
     step = zone_step(zone);
     start_monitor();
 

@@ -476,8 +476,8 @@ class nrc_test_gate_drop_acquire extends nrc_loop_test;
       int found_word = window_words * zone_setup[z].win_count;
       string what = $sformatf("zone %0d, drop in", z);
       drop_case(z, window_words + 1, nrc_acq_state_search(), {what, " Search"});
-      drop_case(z, found_word + 13 - int'(zone_setup[z].delay), nrc_acq_state_load(),
-                {what, " Load"});
+      drop_case(z, found_word + 13 - int'(zone_setup[z].delay), nrc_acq_state_load(), {what, " Load"
+                });
     end
   endtask
 
@@ -521,8 +521,7 @@ class nrc_test_two_sectors_offset extends nrc_loop_test;
     // the start keeps the frequency, and the load measures one 0.8 % away,
     // far beyond FREQ_TOL, so it takes the measurement
     run_sector(second, {what, ", -0.4 % from the held frequency"}, load);
-    if (!load.start_held)
-      fail_test($sformatf("%s: the second sector did not start held", what));
+    if (!load.start_held) fail_test($sformatf("%s: the second sector did not start held", what));
     if (load.held) fail_test($sformatf("%s: the load kept a frequency 0.8 %% off", what));
     check_frequency(second, frequency_tolerance, {what, ", after -0.4 %"});
   endtask
@@ -573,16 +572,22 @@ class nrc_test_split_sector extends nrc_loop_test;
     loads_of(plan, found);
     if (found.size() != 2) fail_test($sformatf("%s: %0d loads", what, found.size()));
     if (found[0].start_held != held || found[0].resume || !found[1].resume || !found[1].held)
-      fail_test($sformatf("%s: loads started held %0d, resume %0d and %0d, held %0d", what,
-                          found[0].start_held, found[0].resume, found[1].resume, found[1].held));
+      fail_test($sformatf(
+                "%s: loads started held %0d, resume %0d and %0d, held %0d",
+                what,
+                found[0].start_held,
+                found[0].resume,
+                found[1].resume,
+                found[1].held
+                ));
     if (found[0].word >= plan.servo_rise || found[1].word < plan.servo_fall)
       fail_test($sformatf("%s: loads at words %0d and %0d", what, found[0].word, found[1].word));
     worst_first  = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
     worst_second = check_no_slip(plan, found[1], plan.gate_end, plan.resync.nrz.size(), what);
     check_loop_registers(what);
-    $display("%s: %0d + %0d bits, %0d lanes before the wedge, wedge of %0d words, worst phase %.3f and %.3f bit",
-             what, split_bits, sector_bits - split_bits, (split_bits - 1) % 8 + 1,
-             plan.servo_fall - plan.servo_rise, worst_first, worst_second);
+    $display("%s: %0d + %0d bits, %0d lanes before the wedge, wedge of %0d words", what, split_bits,
+             sector_bits - split_bits, (split_bits - 1) % 8 + 1, plan.servo_fall - plan.servo_rise);
+    $display("%s: worst phase %.3f and %.3f bit", what, worst_first, worst_second);
     env.model.word_log.delete();
   endtask
 
@@ -601,7 +606,7 @@ class nrc_test_split_sector extends nrc_loop_test;
     // the next sector in the same zone is whole again, and starts from the
     // frequency the split one left
     env.wait_quiet();
-    split_bits = 0;
+    split_bits  = 0;
     sector_bits = 1024;
     program_sync();
     begin
