@@ -18,18 +18,17 @@ class nrc_scoreboard;
   nrc_model      model;
 
   // delivered, not yet compared
-  nrc_dut_beat_t pending            [$];
+  nrc_dut_beat_t pending           [$];
 
   // rules in force, and beats left unchecked for a run against the written
   // data alone
   bit            model_off;
   bit            allow_overflow;
   bit            check_latency;
-  int            latency_exempt_beat     = -1;
   int            zone;
 
   // delivered packets
-  nrc_packet     packets            [$];
+  nrc_packet     packets           [$];
   nrc_packet     open_packet;
 
   // beats of the model packet consumed, and whether the rest was replaced
@@ -110,11 +109,12 @@ class nrc_scoreboard;
       fail_test($sformatf("%s: got %s, expected %s", where, got_text, want_text));
     end
 
-    // latency from the word that produced each bit
+    // latency from the ADC word that produced each bit, which the delay line
+    // has held for D_u words
     for (int lane = 0; lane < Lanes; lane++) begin
       if (want.keep[lane]) begin
         int latency = int'(got.word - want.word[lane]);
-        if (check_latency && model_beat_index != latency_exempt_beat) begin
+        if (check_latency) begin
           if (!latency_max.exists(zone) || latency > latency_max[zone]) latency_max[zone] = latency;
           if (latency > LatencyLimit)
             fail_test($sformatf("beat %0d lane %0d: latency %0d", beats_compared, lane, latency));
