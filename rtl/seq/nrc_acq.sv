@@ -75,6 +75,7 @@ module nrc_acq
       .room_i          (room),
       .delay_i         (delay_i),
       .slot_start_i    (slot_start),
+      .slot_attempt_i  (slot_tag_i.attempt),
       .base_step_i     (base_step_o),
       .freq_i          (freq_i),
       .packet_done_i   (packet_done_i),

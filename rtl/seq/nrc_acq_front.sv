@@ -8,39 +8,40 @@ module nrc_acq_front
   import nrc_pkg::*;
   import nrc_acq_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // captured word w in cycle c_w, its DC-free samples in c_w+1
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sideband_t                    sb_i,
+    input  sideband_t                        sb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  xd_word_t                     xd_word_i,
+    input  xd_word_t                         xd_word_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                         cfg_i,
+    input  cfg_t                             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // room for a whole attempt in the event queue
-    input  logic                         room_i,
+    input  logic                             room_i,
     // delay in use and the slot side taking a start
-    input  logic        [DelayWidth-1:0] delay_i,
-    input  logic                         slot_start_i,
+    input  logic        [    DelayWidth-1:0] delay_i,
+    input  logic                             slot_start_i,
+    input  logic        [AttemptIdWidth-1:0] slot_attempt_i,
     // loop state ahead of a load
-    input  logic        [ StepWidth-1:0] base_step_i,
-    input  logic signed [ FreqWidth-1:0] freq_i,
+    input  logic        [     StepWidth-1:0] base_step_i,
+    input  logic signed [     FreqWidth-1:0] freq_i,
     // packets
-    input  logic                         packet_done_i,
-    input  logic                         packet_bad_i,
+    input  logic                             packet_done_i,
+    input  logic                             packet_bad_i,
     // start on word w, the tag of every word and the settings for the slot side
-    output logic                         start_o,
-    output word_tag_t                    tag_o,
-    output attempt_t                     attempt_o,
+    output logic                             start_o,
+    output word_tag_t                        tag_o,
+    output attempt_t                         attempt_o,
     // gain
-    output logic                         vga_load_o,
-    output logic                         tone_err_valid_o,
-    output logic signed [          15:0] tone_err_o,
+    output logic                             vga_load_o,
+    output logic                             tone_err_valid_o,
+    output logic signed [              15:0] tone_err_o,
     // search outcome and fit, in the cycle of the load slot
-    output outcome_t                     outcome_o,
-    output fit_result_t                  fit_o,
-    output logic                         freq_valid_o
+    output outcome_t                         outcome_o,
+    output fit_result_t                      fit_o,
+    output logic                             freq_valid_o
 );
 
   localparam int unsigned ProductWidth = StepWidth + PresetWidth;
@@ -264,11 +265,15 @@ module nrc_acq_front
       state_q <= state_d;
       armed_q <= (armed_q || read_low) && !start;
 
+      // The correlator takes the window size and tone in the start cycle
+      if (armed_q || read_low) begin
+        win32_q    <= cfg_i.zone_win32;
+        tone_inc_q <= cfg_i.zone_tone_inc;
+      end
+
       if (start) begin
         preset_q           <= cfg_i.preset_mode;
         split_used_q       <= 1'b0;
-        win32_q            <= cfg_i.zone_win32;
-        tone_inc_q         <= cfg_i.zone_tone_inc;
         res_count_q        <= window_count(cfg_i.zone_res_count);
         attempt_q_settings <= attempt_live;
         attempt_q          <= attempt_q + 1'b1;
@@ -281,8 +286,9 @@ module nrc_acq_front
         win_count_q <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
       end
 
+      // Without a delay the slot side takes the start in its own cycle
       if (start) begin
-        in_flight_q <= 1'b1;
+        in_flight_q <= !(slot_start_i && (slot_attempt_i == tag_o.attempt));
       end else if (slot_start_i) begin
         in_flight_q <= 1'b0;
       end
