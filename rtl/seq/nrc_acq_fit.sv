@@ -303,7 +303,8 @@ module nrc_acq_fit
   assign slope_sum = FitWidth'(last_diff) * FitWidth'(weights_q.newest) +
                      FitWidth'(sum_q) * FitWidth'(weights_q.sum) +
                      FitWidth'(moment_q) * FitWidth'(weights_q.moment);
-  assign mean_sum = (FitWidth'(last_diff) + FitWidth'(sum_q)) * FitWidth'(weights_q.mean);
+  assign mean_sum = FitWidth'(last_diff) * FitWidth'(weights_q.mean) +
+      FitWidth'(sum_q) * FitWidth'(weights_q.mean);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,8 +330,7 @@ module nrc_acq_fit
   logic signed [  HeldWidth-1:0] held_offset;
   logic signed [    StepWidth:0] base_offset_q;
   logic                          stage_2_q;
-  angle_t                        centred_q;
-  angle_t                        drift_q;
+  logic        [   RhoWidth-1:0] rho_q;
   logic signed [  HeldWidth-1:0] held_q;
 
   localparam int unsigned HighPartWidth = SigmaWidth + SquareWidth - SquareSplit + 1;
@@ -349,16 +349,15 @@ module nrc_acq_fit
     if (!rst_ni) begin
       base_offset_q <= '0;
       stage_2_q     <= 1'b0;
-      centred_q     <= '0;
-      drift_q       <= '0;
+      rho_q         <= '0;
       held_q        <= '0;
       high_part_q   <= '0;
       low_part_q    <= '0;
     end else begin
       base_offset_q <= $signed({1'b0, base_step_i}) - $signed({1'b0, zone_step_i});
       stage_2_q <= stage_1_q;
-      centred_q <= offset_q - mean;
-      drift_q <= angle_t'(drift >>> (win32_i ? 5 : 4));
+      // rho = 4*D mod 2^16 needs only the low 14 bits of D
+      rho_q <= RhoWidth'(offset_q - mean - angle_t'(drift >>> (win32_i ? 5 : 4)));
       held_q <= held_offset;
       high_part_q <= HighPartWidth'(sigma) * HighPartWidth'($signed(
           {1'b0, square_q[SquareWidth-1:SquareSplit]}
@@ -375,7 +374,6 @@ module nrc_acq_fit
   localparam int unsigned PhaseProductWidth = RhoWidth + StepWidth;
   localparam int unsigned FreqProductWidth = SigmaWidth + SquareWidth + 1;
 
-  logic        [         RhoWidth-1:0] rho;
   logic        [PhaseProductWidth-1:0] phase_product;
   logic        [                  4:0] freq_shift;
   logic signed [ FreqProductWidth-1:0] freq_bias;
@@ -392,10 +390,8 @@ module nrc_acq_fit
   logic signed [        FreqWidth-1:0] freq_q;
   logic                                in_tol_q;
 
-  // rho = 4*D mod 2^16 needs only the low 14 bits of D, and
   // P = (rho * S) >> 16 = (D[13:0] * S) >> 14
-  assign rho = RhoWidth'(centred_q - drift_q);
-  assign phase_product = PhaseProductWidth'(rho) * PhaseProductWidth'(step_q);
+  assign phase_product = PhaseProductWidth'(rho_q) * PhaseProductWidth'(step_q);
 
   // dF = -(x >>> s) is taken as (-x + 2^s - 1) >>> s. With ~v = -v - 1 the
   // negated product is built from the inverted partial products and two
