@@ -28,7 +28,7 @@ step that affects a delivered value is given with its number format and
 rounding. The internal pipeline is free except where a latency is stated.
 
 Sections marked *Planned* describe behaviour whose logic is not yet in the
-RTL. In the current build ``irq_o`` is held low.
+RTL.
 
 Conventions
 -----------
@@ -152,7 +152,7 @@ table.
    * - ``irq_o``
      - out
      - 1
-     - Interrupt, level, on ``pclk_i`` (*Planned*, held low)
+     - Interrupt, level, on ``pclk_i`` (section `Interrupts`_)
 
 Every output is driven from a flop, except ``apb_pready_o``,
 ``apb_prdata_o`` and ``apb_pslverr_o``, which are driven from flops of the APB
@@ -1015,6 +1015,39 @@ instant of bit *j* produced by word *w* is ``p_k`` of that word.
 Registers
 =========
 
+Interrupts
+----------
+
+Each flag of IRQ_STATUS is set by one event, listed in the following table,
+and cleared by writing 1 to it. When a set and a clear of one flag fall on
+the same edge, the set wins. ``irq_o`` is high while any flag is set with its
+IRQ_ENABLE bit. The OR is registered on ``clk_i`` and passed through a
+two-flop ``pclk_i`` synchronizer, so ``irq_o`` follows a change within one
+``clk_i`` and three ``pclk_i`` edges. While ``rst_ni`` is asserted the flags
+and enables are zero and ``irq_o`` falls through the synchronizer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Flag
+     - Set when
+   * - PACKET
+     - a packet is handed to the output buffer (PACKETS counts it)
+   * - BAD
+     - a packet with BAD is handed to the output buffer
+   * - OVERFLOW
+     - a beat is dropped at the full output buffer
+   * - LOCK
+     - loss of lock is declared (section `Loss of lock`_)
+   * - SV_RESULT
+     - a servo result is queued
+   * - SV_DROP
+     - a servo result is dropped
+
+A counter read on the edge of an increment returns the value before it, and
+the increment is kept.
+
 Register map
 ------------
 
@@ -1145,6 +1178,20 @@ is given in the following table. Access types are RW (read and write) and RO
      - LOAD_MAG
      - RO
      - [23:0] magnitude of the last window of the last preamble load
+   * - 0x0A0
+     - IRQ_STATUS
+     - RW
+     - Event flags, each set by its event and cleared by writing 1: [0]
+       PACKET, [1] BAD, [2] OVERFLOW, [3] LOCK, [4] SV_RESULT, [5] SV_DROP
+       (section `Interrupts`_)
+   * - 0x0A4
+     - IRQ_ENABLE
+     - RW
+     - [5:0] enable of each IRQ_STATUS flag
+   * - 0x0A8 + 4(c - 1)
+     - CAUSE_COUNTc
+     - RO
+     - [31:0] bad packets with cause *c* (c = 1 to 6), wrapping
    * - 0x0C0
      - SV_CTRL
      - RW
