@@ -1045,8 +1045,11 @@ and enables are zero and ``irq_o`` falls through the synchronizer.
    * - SV_DROP
      - a servo result is dropped
 
-A counter read on the edge of an increment returns the value before it, and
-the increment is kept.
+CAUSE_COUNTc for c = 1 to 5 counts the packets whose last beat, as the
+framer hands it to the output buffer, carries cause *c*. CAUSE_COUNT6 counts
+the packets that the output buffer makes bad with cause OVERFLOW, once per
+packet. A counter read on the edge of an increment returns the value before
+it, and the increment is kept.
 
 Register map
 ------------
