@@ -3,15 +3,6 @@
 // =============================================================================
 
 // verilog_format: off
-localparam int unsigned AddrSvCtrl     = 'h0C0;
-localparam int unsigned AddrSvDrops    = 'h0C4;
-localparam int unsigned AddrSvMark     = 'h0D0;
-localparam int unsigned AddrSvBurst    = 'h0E0;
-localparam int unsigned AddrSvPeriod   = 'h0F0;
-localparam int unsigned AddrSvPhaseK   = 'h0F4;
-localparam int unsigned AddrSvBurstK   = 'h0F8;
-localparam int unsigned AddrSvWeight   = 'h300;
-localparam int unsigned AddrSvTemplate = 'h340;
 
 localparam int ServoWindows    = 8;
 localparam int ServoTaps       = 16;
