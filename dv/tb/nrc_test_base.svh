@@ -134,12 +134,14 @@ class nrc_test_base;
   // EP, KI, EI}. They were the best of a grid run on the reference model at
   // 26 dB with offsets of 0 and +-0.4 %, among the windows whose load still
   // lands ahead of the mark when the gate rises 8 bits into the preamble. KI
-  // is at its cap (255 with EI at 0) in every zone.
+  // is at its cap (255 with EI at 0) in every zone. Zone 2 takes three
+  // windows instead of four, because its load comes 12 - D_u = 11 words
+  // after the last window and four would put it past the mark.
   // verilog_format: off
   int unsigned zone_table[Zones][10] = '{
     '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
     '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{1, 3,   255, 0, 255, 0,   255, 0, 255, 0},
     '{1, 3,   255, 0, 255, 0,   255, 0, 255, 0},
     '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
     '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},

@@ -649,7 +649,9 @@ class nrc_test_no_preamble extends nrc_loop_test;
     if (env.model.loads.size() != 0) fail_test($sformatf("%s: the model loaded from noise", what));
     check_idle_status({what, ", after NO_PREAMBLE"});
 
-    // a real sector still locks
+    // a real sector still locks once the timeout leaves room for the windows
+    pre_timeout = 32;
+    env.reg_write(nrc_off_pre_timeout(), pre_timeout);
     begin
       nrc_sector_plan plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
       plan.writer = new_writer(sector_bits);
