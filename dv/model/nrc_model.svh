@@ -1013,7 +1013,8 @@ class nrc_model;
   endfunction
 
   // Gate events of a slot go first, then a start, then a preamble result. An
-  // event of an attempt that has already ended is void.
+  // event of an attempt that has already ended is void, and so is a result
+  // for a part that a wedge has suspended.
   function void apply_slot_events(longint t, longint first, output bit preset_load,
                                   output bit loop_load);
     nrc_slot_event due [$];
@@ -1053,7 +1054,7 @@ class nrc_model;
     end
     foreach (due[i]) begin
       nrc_slot_event e = due[i];
-      if (e.kind < SlotLoad || e.attempt != current) continue;
+      if (e.kind < SlotLoad || e.attempt != current || acq_state != StateSearch) continue;
       if (e.kind == SlotTimeout) begin
         end_attempt(first, CauseNoPreamble);
       end else begin

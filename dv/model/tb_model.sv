@@ -2332,6 +2332,31 @@ module tb_model;
           model.beats[51].keep == 0 && model.beats[51].last,
         $sformatf("resume timeout: %0d beats", model.beats.size()));
 
+    // a wedge during the first search suspends the part before its load,
+    // which is dropped, and the packet ends at once
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h020, 1000);
+    model.reg_write('h024, 403);
+    track = split_track(start, period, 403);
+    track.to_time = 8.0 * (start + 10);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(10, 1, 0);
+    drive_medium(20, 1, 1);
+    drive_medium(20, 1, 0);
+    drive_medium(100, 0, 0);
+    packet_bits(0, bits, bad, cause);
+    check(
+        packets_in_model() == 1 && model.beats.size() == 1 && bits.size() == 0 && bad &&
+              cause == CauseServoEarly && model.loads.size() == 0,
+        $sformatf(
+        "wedge in the first search: %0d beats, cause %0d, %0d loads",
+        model.beats.size(),
+        cause,
+        model.loads.size()
+        ));
+
     // a split at the sector length is no split, so the servo gate ends it
     start_medium();
     setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
