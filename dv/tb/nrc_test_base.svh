@@ -136,11 +136,13 @@ class nrc_test_base;
   // the gate rises 8 bits into the preamble. The gains are the output of
   // dv/scripts/loop_gains.py for the PR4 taps at 26 dB. KI of the
   // acquisition set is at its largest code (255 with EI 0) in every zone.
+  // Zone 2 takes three windows, because its load comes 12 - D_u = 11 words
+  // after the last window and four would put it past the mark.
   // verilog_format: off
   int unsigned zone_table[Zones][10] = '{
     '{1, 4,   253, 0, 255, 0,   253, 1, 224, 0},
     '{1, 4,   255, 0, 255, 0,   170, 0, 217, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 1, 255, 0},
+    '{1, 3,   255, 0, 255, 0,   255, 1, 255, 0},
     '{1, 3,   244, 0, 255, 0,   163, 0, 255, 0},
     '{1, 3,   255, 0, 255, 0,   204, 1, 254, 0},
     '{1, 3,   255, 0, 255, 0,   255, 1, 239, 0},
