@@ -143,9 +143,11 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
        issue)
    * - Servo windows in random order and length, neighbours sharing a word,
-       windows cut by the gate fall, EN low, random initial state
+       windows cut by the gate fall, wedges one word apart, EN low, random
+       initial state
      - ``tb_servo random_windows``, ``tb_servo shared_word``,
-       ``tb_servo gate_cut``, ``tb_servo enable_off``
+       ``tb_servo gate_cut``, ``tb_servo back_to_back``,
+       ``tb_servo enable_off``
    * - Servo results within 16 words of their window end
      - ``tb_servo latency``, ``tb_top servo_wedge``
    * - Servo FIFO held full: drops, DROPPED, SV_DROPS and SV_CTRL.DROP

@@ -26,9 +26,9 @@ localparam int ServoCordicBits = 26;
 // One weight bank
 // =============================================================================
 typedef struct {
-  int          weight [ServoTaps];
-  int          tmpl_i [ServoTaps];
-  int          tmpl_q [ServoTaps];
+  int          weight[ServoTaps];
+  int          tmpl_i[ServoTaps];
+  int          tmpl_q[ServoTaps];
   int unsigned period;
   int unsigned phase_k;
   int unsigned burst_k;
@@ -55,32 +55,32 @@ class nrc_ref_servo;
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  bit                         enable;
-  bit                         swap_pending;
-  int                         active;
-  bit                         drop_flag;
-  int unsigned                drops;
-  logic              [  31:0] mark_reg      [4];
-  logic              [  31:0] burst_reg     [4];
-  nrc_servo_bank_t            banks         [2];
+  bit                       enable;
+  bit                       swap_pending;
+  int                       active;
+  bit                       drop_flag;
+  int unsigned              drops;
+  logic              [31:0] mark_reg     [           4];
+  logic              [31:0] burst_reg    [           4];
+  nrc_servo_bank_t          banks        [           2];
 
   // ---------------------------------------------------------------------------
   // Wedge in progress
   // ---------------------------------------------------------------------------
-  bit                         last_gate;
-  bit                         in_wedge;
-  bit                         latched;
-  longint                     rise_word;
-  int unsigned                wedge_count;
-  int unsigned                wedge_number;
-  bit                         wedge_enable;
-  nrc_servo_window_t          windows       [ServoWindows];
-  bit                         done          [ServoWindows];
-  nrc_servo_bank_t            bank;
-  int                         samples       [$];
+  bit                       last_gate;
+  bit                       in_wedge;
+  bit                       latched;
+  longint                   rise_word;
+  int unsigned              wedge_count;
+  int unsigned              wedge_number;
+  bit                       wedge_enable;
+  nrc_servo_window_t        windows      [ServoWindows];
+  bit                       done         [ServoWindows];
+  nrc_servo_bank_t          bank;
+  int                       samples      [           $];
 
   // results in the order of their last samples
-  nrc_servo_result_t          results       [$];
+  nrc_servo_result_t        results      [           $];
 
   function new();
     enable       = 0;

@@ -676,7 +676,7 @@ module tb_model;
             "pattern in 0x%03h", addr[i]));
     end
     for (int unsigned a = 0; a < 'h1000; a += 4) begin
-      bit mapped = a == 0 || a inside {['h080 : 'h09C]};
+      bit mapped = a == 0 || a inside {['h080 : 'h09C]} || nrc_ref_servo::owns(a);
       foreach (addr[i]) mapped |= addr[i] == a;
       if (!mapped) begin
         model.reg_write(a, '1);

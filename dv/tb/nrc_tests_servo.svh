@@ -16,24 +16,24 @@ class nrc_servo_test extends nrc_loop_test;
   localparam int BurstPeriod = 8;
   localparam int LatencyBound = 16;
 
-  real                       mark_amplitude = 20.0;
-  int                        weights         [MarkTaps];
-  real                       weight_scale;
-  longint                    weight_energy;
-  int unsigned               phase_k;
-  int unsigned               burst_k = 16384;
-  bit                        sv_enable = 1'b1;
+  real                mark_amplitude            = 20.0;
+  int                 weights       [MarkTaps];
+  real                weight_scale;
+  longint             weight_energy;
+  int unsigned        phase_k;
+  int unsigned        burst_k                   = 16384;
+  bit                 sv_enable                 = 1'b1;
 
   // servo stream as delivered, with the word whose edge accepted each beat
-  logic               [31:0] beats           [$];
-  longint                    beat_words      [$];
-  int                        matched;
-  int                        skipped;
-  int                        latency_max;
-  bit                        compare_on = 1'b1;
-  bit                        allow_drops;
-  bit                        check_latency = 1'b1;
-  bit                        ready_low;
+  logic        [31:0] beats         [       $];
+  longint             beat_words    [       $];
+  int                 matched;
+  int                 skipped;
+  int                 latency_max;
+  bit                 compare_on                = 1'b1;
+  bit                 allow_drops;
+  bit                 check_latency             = 1'b1;
+  bit                 ready_low;
 
   // ===========================================================================
   // Reference pulse and weights
@@ -79,7 +79,7 @@ class nrc_servo_test extends nrc_loop_test;
   function real value_gain();
     real slope_sum = 0.0;
     for (int i = 0; i < MarkTaps; i++)
-      slope_sum += pulse_slope(real'(i) - MarkCentre) * real'(weights[i]);
+    slope_sum += pulse_slope(real'(i) - MarkCentre) * real'(weights[i]);
     return 4.0 * mark_amplitude * slope_sum * real'(phase_k) / (2.0 ** 24);
   endfunction
 
@@ -145,8 +145,14 @@ class nrc_servo_test extends nrc_loop_test;
 
   static function string describe(logic [31:0] beat);
     string kind = beat[18] ? "burst" : "mark";
-    return $sformatf("wedge %0d %s %0d value 0x%04x dropped %0d", beat[31:24],
-                     kind, beat[17:16], beat[15:0], beat[19]);
+    return $sformatf(
+        "wedge %0d %s %0d value 0x%04x dropped %0d",
+        beat[31:24],
+        kind,
+        beat[17:16],
+        beat[15:0],
+        beat[19]
+    );
   endfunction
 
   function void match_beats();
@@ -166,12 +172,20 @@ class nrc_servo_test extends nrc_loop_test;
         string want_text = "nothing";
         if (next < env.model.servo.results.size())
           want_text = describe(nrc_ref_servo::beat_of(env.model.servo.results[next], 1'b0));
-        fail_test($sformatf("servo beat %0d at word %0d: got %s, expected %s", matched,
-                            beat_words[matched], describe(got), want_text));
+        fail_test($sformatf(
+                  "servo beat %0d at word %0d: got %s, expected %s",
+                  matched,
+                  beat_words[matched],
+                  describe(
+                      got
+                  ),
+                  want_text
+                  ));
       end
       if (got[19] != (found > 0))
-        fail_test($sformatf("servo beat %0d: DROPPED %0d after %0d dropped results", matched,
-                            got[19], found));
+        fail_test($sformatf(
+                  "servo beat %0d: DROPPED %0d after %0d dropped results", matched, got[19], found
+                  ));
       skipped += found;
       begin
         nrc_servo_result_t result = env.model.servo.results[skipped+matched];
@@ -179,8 +193,10 @@ class nrc_servo_test extends nrc_loop_test;
         if (check_latency) begin
           if (latency > latency_max) latency_max = latency;
           if (latency > LatencyBound)
-            fail_test($sformatf("servo beat %0d (%s): %0d words after its window", matched,
-                                describe(got), latency));
+            fail_test(
+                $sformatf(
+                "servo beat %0d (%s): %0d words after its window", matched, describe(got), latency
+                ));
         end
       end
       matched++;
@@ -193,8 +209,12 @@ class nrc_servo_test extends nrc_loop_test;
     env.wait_words(40);
     match_beats();
     if (matched + skipped != env.model.servo.results.size())
-      fail_test($sformatf("%0d servo results delivered and %0d dropped of %0d", matched, skipped,
-                          env.model.servo.results.size()));
+      fail_test($sformatf(
+                "%0d servo results delivered and %0d dropped of %0d",
+                matched,
+                skipped,
+                env.model.servo.results.size()
+                ));
     if (skipped != expected_drops)
       fail_test($sformatf("%0d servo results dropped, expected %0d", skipped, expected_drops));
   endtask
@@ -278,10 +298,10 @@ class nrc_test_servo_wedge extends nrc_servo_test;
   // Four marks at random sub-sample delays and four bursts at random
   // offsets, with windows in random order along the wedge
   task one_wedge(string what);
-    int     order   [8] = '{0, 1, 2, 3, 4, 5, 6, 7};
-    int     start   [8];
-    int     length  [8];
-    real    delay   [4];
+    int     order                                  [8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    int     start                                  [8];
+    int     length                                 [8];
+    real    delay                                  [4];
     int     position = nrc_random::range(0, 20);
     longint rise;
     int     first = env.model.servo.results.size();
@@ -290,7 +310,7 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     foreach (order[j]) begin
       int k = order[j];
       length[k] = (k < 4) ? MarkTaps : 8 * nrc_random::range(4, 24);
-      start[k] = position;
+      start[k]  = position;
       position += length[k] + 24 + nrc_random::range(0, 30);
     end
     for (int k = 0; k < 8; k++) write_window(k, start[k], length[k]);
@@ -305,8 +325,8 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     env.wait_quiet(20);
 
     if (env.model.servo.results.size() != first + 8)
-      fail_test($sformatf("%s: the model gives %0d results", what,
-                          env.model.servo.results.size() - first));
+      fail_test($sformatf(
+                "%s: the model gives %0d results", what, env.model.servo.results.size() - first));
     for (int i = first; i < first + 8; i++) begin
       nrc_servo_result_t result = env.model.servo.results[i];
       if (!result.burst) begin
@@ -315,8 +335,13 @@ class nrc_test_servo_wedge extends nrc_servo_test;
         if (error < 0.0) error = -error;
         if (error > mark_error_max) mark_error_max = error;
         if (error > 0.5)
-          fail_test($sformatf("%s: mark %0d at %.3f sample estimated %.3f", what, result.window,
-                              delay[result.window], estimate));
+          fail_test($sformatf(
+                    "%s: mark %0d at %.3f sample estimated %.3f",
+                    what,
+                    result.window,
+                    delay[result.window],
+                    estimate
+                    ));
       end
     end
   endtask
@@ -355,8 +380,13 @@ class nrc_test_servo_wedge extends nrc_servo_test;
       read_loop(later);
       foreach (earlier[i]) begin
         if (later[i] !== earlier[i])
-          fail_test($sformatf("%s: loop register %0d moved from 0x%08x to 0x%08x over the wedges",
-                              what, i, earlier[i], later[i]));
+          fail_test($sformatf(
+                    "%s: loop register %0d moved from 0x%08x to 0x%08x over the wedges",
+                    what,
+                    i,
+                    earlier[i],
+                    later[i]
+                    ));
       end
       check_loop_registers({what, ", after the wedges"});
 
@@ -370,8 +400,8 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     finish_servo();
     check_servo_register(AddrSvCtrl, "SV_CTRL");
     check_servo_register(AddrSvDrops, "SV_DROPS");
-    $display("servo: %0d results, worst latency %0d words, worst mark error %.3f sample",
-             matched, latency_max, mark_error_max);
+    $display("servo: %0d results, worst latency %0d words, worst mark error %.3f sample", matched,
+             latency_max, mark_error_max);
   endtask
 
   // A split sector whose wedge holds data-rate bits under all eight windows.
@@ -403,8 +433,10 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     split_bits = 0;
     program_sync();
     if (env.model.servo.results.size() != first + 8)
-      fail_test($sformatf("split sector: the model gives %0d results in the wedge",
-                          env.model.servo.results.size() - first));
+      fail_test($sformatf(
+                "split sector: the model gives %0d results in the wedge",
+                env.model.servo.results.size() - first
+                ));
   endtask
 
 endclass
@@ -415,18 +447,18 @@ endclass
 class nrc_test_servo_spread extends nrc_servo_test;
 
   real spread_snr = 20.0;
-  int  wedges = 100;
+  int wedges = 100;
 
   virtual task body();
-    real    errors[$];
-    real    sum = 0.0;
-    real    square = 0.0;
-    real    sigma;
-    real    bound;
-    real    spread;
-    real    ratio;
-    real    energy = 0.0;
-    int     first;
+    real errors       [$];
+    real sum = 0.0;
+    real square = 0.0;
+    real sigma;
+    real bound;
+    real spread;
+    real ratio;
+    real energy = 0.0;
+    int  first;
 
     void'($value$plusargs("spread_snr=%f", spread_snr));
     setup_loops();
@@ -459,8 +491,8 @@ class nrc_test_servo_spread extends nrc_servo_test;
 
     // The noise adds the ADC quantization of one LSB. The bound is that of
     // the loaded weights v scaled to the nominal mark, a v / weight_scale.
-    sigma = env.source.channel.noise_sigma();
-    sigma = $sqrt(sigma * sigma + 1.0 / 12.0);
+    sigma  = env.source.channel.noise_sigma();
+    sigma  = $sqrt(sigma * sigma + 1.0 / 12.0);
     foreach (weights[i]) energy += (mark_amplitude * weights[i] / weight_scale) ** 2;
     bound = $sqrt(sigma * sigma / energy);
     ratio = spread / bound;
@@ -479,13 +511,13 @@ endclass
 class nrc_test_servo_linearity extends nrc_servo_test;
 
   virtual task body();
-    real    delays    [$];
-    real    estimates [$];
-    real    low = 0.0;
-    real    high = 0.0;
-    real    tolerance;
-    int     centre;
-    int     first;
+    real delays     [$];
+    real estimates  [$];
+    real low = 0.0;
+    real high = 0.0;
+    real tolerance;
+    int  centre;
+    int  first;
 
     setup_loops();
     setup_servo();
@@ -547,22 +579,23 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
   function void mark_values(nrc_servo_bank_t bank, output int unsigned values[4]);
     for (int k = 0; k < 4; k++) begin
       nrc_servo_window_t window = env.model.servo.windows[k];
-      values[k] = nrc_ref_servo::mark_value(env.model.servo.samples, window.start, window.length,
-                                            bank);
+      values[k] =
+          nrc_ref_servo::mark_value(env.model.servo.samples, window.start, window.length, bank);
     end
   endfunction
 
   // Bank writes with a swap pending fail and leave the shadow bank alone.
   task pending_writes();
-    bit          err;
-    logic [31:0] data;
-    int unsigned addrs[4] = '{AddrSvWeight, AddrSvTemplate + 12, AddrSvPhaseK, AddrSvPeriod};
+    bit                 err;
+    logic        [31:0] data;
+    int unsigned        addrs[4] = '{AddrSvWeight, AddrSvTemplate + 12, AddrSvPhaseK, AddrSvPeriod};
     request_swap();
     check_servo_register(AddrSvCtrl, "SV_CTRL with a swap pending");
     foreach (addrs[i]) begin
       logic [31:0] previous = env.model.reg_read(addrs[i]);
       env.apb.write(12'(addrs[i]), 32'h0000_0155, err);
-      if (!err) fail_test($sformatf("bank write to 0x%03x with a swap pending completed", addrs[i]));
+      if (!err)
+        fail_test($sformatf("bank write to 0x%03x with a swap pending completed", addrs[i]));
       env.reg_check(addrs[i], previous, "bank register after a refused write");
     end
     servo_write(AddrSvMark, 32'h0001_0000);
@@ -571,7 +604,7 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
   endtask
 
   virtual task body();
-    int unsigned scales[2];
+    int unsigned scales      [2];
     int          swapped = 0;
     int          kept = 0;
 
@@ -594,22 +627,23 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
     // at each offset with a random delay inside the word, because pclk_i
     // moves the edge where the write lands in steps of about three words.
     for (int pass = 0; pass < 38; pass++) begin
-      int          offset = pass / 2 - 12;
-      longint      rise;
-      longint      write_start;
-      longint      write_end;
-      int          first = beats.size();
-      int unsigned old_values[4];
-      int unsigned new_values[4];
-      logic [31:0] got[$];
-      bit          took_new;
-      bit          took_old;
-      int          active_before = env.model.servo.active;
-      bit          err;
-      logic [31:0] control;
+      int                 offset = pass / 2 - 12;
+      longint             rise;
+      longint             write_start;
+      longint             write_end;
+      int                 first = beats.size();
+      int unsigned        old_values                             [4];
+      int unsigned        new_values                             [4];
+      logic        [31:0] got                                    [$];
+      bit                 took_new;
+      bit                 took_old;
+      int                 active_before = env.model.servo.active;
+      bit                 err;
+      logic        [31:0] control;
 
       rise = add_wedge(18, 24);
-      for (int k = 0; k < 4; k++) place_mark(rise, 32 * k + 8, 0.4 * (2.0 * nrc_random::uniform() - 1.0));
+      for (int k = 0; k < 4; k++)
+      place_mark(rise, 32 * k + 8, 0.4 * (2.0 * nrc_random::uniform() - 1.0));
 
       while (env.word < rise + offset - 1) env.wait_words(1);
       #($urandom_range(0, 2400) * 1ps);
@@ -630,8 +664,14 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
         if (got[i][15:0] != 16'(old_values[i]) || got[i][17:16] != 2'(i)) took_old = 1'b0;
       end
       if (took_new == took_old)
-        fail_test($sformatf("offset %0d: results match %s bank (%s ...)", offset,
-                            took_new ? "either" : "neither", describe(got[0])));
+        fail_test($sformatf(
+                  "offset %0d: results match %s bank (%s ...)",
+                  offset,
+                  took_new ? "either" : "neither",
+                  describe(
+                      got[0]
+                  )
+                  ));
 
       // The write lands at an edge from write_start to write_end - 1. A wedge
       // that kept the old bank leaves the request pending for the next one.
@@ -645,14 +685,21 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
         swapped++;
       end else begin
         if (write_end <= rise + 2)
-          fail_test($sformatf("offset %0d: a request pending at edge w_r + 1 did not swap", offset));
+          fail_test($sformatf("offset %0d: a request pending at edge w_r + 1 did not swap", offset
+                    ));
         env.model.servo.swap_pending = 1;
         kept++;
       end
       env.reg_read(AddrSvCtrl, control);
       if (control !== env.model.servo.reg_read(AddrSvCtrl))
-        fail_test($sformatf("offset %0d: SV_CTRL 0x%08x, expected 0x%08x", offset, control,
-                            env.model.servo.reg_read(AddrSvCtrl)));
+        fail_test($sformatf(
+                  "offset %0d: SV_CTRL 0x%08x, expected 0x%08x",
+                  offset,
+                  control,
+                  env.model.servo.reg_read(
+                      AddrSvCtrl
+                  )
+                  ));
 
       // leave no request pending for the next offset
       if (env.model.servo.swap_pending) begin
@@ -662,8 +709,7 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
       end
     end
     $display("bank swap: %0d requests taken by their wedge, %0d by the next", swapped, kept);
-    if (swapped == 0 || kept == 0)
-      fail_test("the sweep did not cross the latching edge");
+    if (swapped == 0 || kept == 0) fail_test("the sweep did not cross the latching edge");
   endtask
 
 endclass
@@ -680,7 +726,7 @@ class nrc_test_servo_fifo_full extends nrc_servo_test;
     setup_servo();
     activate_bank(1, phase_k, burst_k);
     servo_channel(30.0, 1'b1);
-    allow_drops = 1'b1;
+    allow_drops   = 1'b1;
     check_latency = 1'b0;
 
     // eight results with TREADY low: four held, four dropped
@@ -704,7 +750,7 @@ class nrc_test_servo_fifo_full extends nrc_servo_test;
     check_servo_register(AddrSvCtrl, "SV_CTRL after DROP was cleared");
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
     first = beats.size();
-    rise = add_wedge(6);
+    rise  = add_wedge(6);
     place_mark(rise, 8, -0.1);
     env.wait_quiet(40);
     if (beats.size() != first + 1 || !beats[first][19])

@@ -46,33 +46,33 @@ module tb_servo;
   // ===========================================================================
   // Test state
   // ===========================================================================
-  string         test_name;
-  int unsigned   seed;
-  bit            finished = 1'b0;
+  string               test_name;
+  int unsigned         seed;
+  bit                  finished = 1'b0;
 
-  nrc_ref_servo  model;
+  nrc_ref_servo        model;
 
   // word w is the one the unit takes at edge w after the reset release
-  longint        word = -1;
-  longint        cycle = 0;
+  longint              word = -1;
+  longint              cycle = 0;
 
   // delivered beats and the edge that accepted each
-  logic   [31:0] got_beat        [$];
-  longint        got_edge        [$];
-  longint        rise_edges      [$];
-  longint        result_pulses = 0;
-  longint        drop_pulses = 0;
+  logic         [31:0] got_beat              [$];
+  longint              got_edge              [$];
+  longint              rise_edges            [$];
+  longint              result_pulses = 0;
+  longint              drop_pulses = 0;
 
   // samples of the word whose sideband was driven last
-  int            next_samples    [8];
+  int                  next_samples          [8];
 
   // matching state
-  int            matched = 0;
-  int            skipped = 0;
-  int            latency_max = 0;
-  bit            check_latency = 1'b1;
-  int            ready_percent = 100;
-  bit            ready_held_low = 1'b0;
+  int                  matched = 0;
+  int                  skipped = 0;
+  int                  latency_max = 0;
+  bit                  check_latency = 1'b1;
+  int                  ready_percent = 100;
+  bit                  ready_held_low = 1'b0;
 
   // ===========================================================================
   // Verdict
@@ -127,8 +127,14 @@ module tb_servo;
   // ===========================================================================
   function automatic string describe(logic [31:0] beat);
     string kind = beat[18] ? "burst" : "mark";
-    return $sformatf("wedge %0d %s %0d value 0x%04x dropped %0d", beat[31:24],
-                     kind, beat[17:16], beat[15:0], beat[19]);
+    return $sformatf(
+        "wedge %0d %s %0d value 0x%04x dropped %0d",
+        beat[31:24],
+        kind,
+        beat[17:16],
+        beat[15:0],
+        beat[19]
+    );
   endfunction
 
   // A beat may skip expected results only for drops the unit has reported.
@@ -149,8 +155,16 @@ module tb_servo;
         string want_text = "nothing";
         if (skipped + matched < model.results.size())
           want_text = describe(nrc_ref_servo::beat_of(model.results[skipped+matched], 1'b0));
-        fail($sformatf("beat %0d at word %0d: got %s, expected %s (%0d drops reported)", matched,
-                       edge_seen, describe(got), want_text, drop_pulses));
+        fail($sformatf(
+             "beat %0d at word %0d: got %s, expected %s (%0d drops reported)",
+             matched,
+             edge_seen,
+             describe(
+                 got
+             ),
+             want_text,
+             drop_pulses
+             ));
       end
       if (got[19] != (found > 0))
         fail($sformatf("beat %0d: DROPPED %0d after %0d dropped results", matched, got[19], found));
@@ -190,7 +204,7 @@ module tb_servo;
   // The unit sees the active bank only, so the model keeps it in bank 0.
   function automatic void drive_bank(nrc_servo_bank_t bank);
     model.banks[0] = bank;
-    model.active = 0;
+    model.active   = 0;
     foreach (bank.weight[i]) begin
       cfg.sv_bank.weight[i] = servo_weight_t'(bank.weight[i]);
       cfg.sv_bank.tmpl_i[i] = servo_template_t'(bank.tmpl_i[i]);
@@ -270,7 +284,9 @@ module tb_servo;
   // Driver
   // ===========================================================================
   function automatic int random_xd();
-    case (nrc_random::range(0, 3))
+    case (nrc_random::range(
+        0, 3
+    ))
       0:       return nrc_random::range(-256, 255);
       1:       return nrc_random::range(-3, 3) == 0 ? -256 : 255;
       default: return 4 * nrc_random::range(-32, 31) - nrc_random::range(-128, 127);
@@ -331,8 +347,11 @@ module tb_servo;
       foreach (samples[k]) begin
         if (tone_period > 0)
           samples[k] = clamp_xd(
-              int'(200.0 * $sin(2.0 * 3.14159265 * real'(8 * w + k) / real'(tone_period)))
-              + nrc_random::range(-20, 20));
+              int'(200.0 * $sin(
+                  2.0 * 3.14159265 * real'(8 * w + k) / real'(tone_period)
+              )) + nrc_random::range(
+                  -20, 20)
+          );
         else samples[k] = random_xd();
       end
       drive_word(1'b1, samples);
@@ -365,18 +384,26 @@ module tb_servo;
   // ===========================================================================
   task automatic drain_and_check(int wedges);
     ready_held_low = 1'b0;
-    ready_percent = 100;
+    ready_percent  = 100;
     idle_words(DrainWords);
     match_beats();
     if (model.results.size() == 0) fail("no window gave a result");
     if (skipped != drop_pulses)
       fail($sformatf("%0d results skipped, %0d drop pulses", skipped, drop_pulses));
     if (matched + skipped != model.results.size())
-      fail($sformatf("%0d results delivered and %0d dropped of %0d expected", matched, skipped,
-                     model.results.size()));
+      fail($sformatf(
+           "%0d results delivered and %0d dropped of %0d expected",
+           matched,
+           skipped,
+           model.results.size()
+           ));
     if (result_pulses + drop_pulses != model.results.size())
-      fail($sformatf("%0d result and %0d drop pulses for %0d results", result_pulses,
-                     drop_pulses, model.results.size()));
+      fail($sformatf(
+           "%0d result and %0d drop pulses for %0d results",
+           result_pulses,
+           drop_pulses,
+           model.results.size()
+           ));
     if (rise_edges.size() != wedges)
       fail($sformatf("%0d servo-rise pulses for %0d wedges", rise_edges.size(), wedges));
     $display("%0d wedges, %0d results delivered, %0d dropped, worst latency %0d words", wedges,
@@ -403,6 +430,24 @@ module tb_servo;
       idle_words(nrc_random::range(40, 60));
     end
     drain_and_check(wedges);
+  endtask
+
+  // Wedges one to three words apart under one bank. The windows of the next
+  // wedge are set in the gap, while results of the last are still on their
+  // way out.
+  task automatic test_back_to_back();
+    drive_enable(1'b1);
+    drive_bank(random_bank());
+    idle_words(20);
+    for (int i = 0; i < 40; i++) begin
+      int last = random_windows(nrc_random::range(0, 1) ? 32 : 200, 12);
+      int words = (last < 0) ? 4 : last / 8 + 1;
+      restore_windows();
+      if (nrc_random::range(0, 3) == 0) words = nrc_random::range(1, words);
+      idle_words(nrc_random::range(1, 3));
+      wedge(words);
+    end
+    drain_and_check(40);
   endtask
 
   // Each window ends inside a word after the one where the last ended, and
@@ -470,17 +515,17 @@ module tb_servo;
       wedge(20);
       idle_words(40);
       if (matched != results_before)
-        fail($sformatf("round %0d: %0d beats accepted with TREADY low", round,
-                       matched - results_before));
+        fail($sformatf(
+             "round %0d: %0d beats accepted with TREADY low", round, matched - results_before));
       if (!tvalid) fail($sformatf("round %0d: TVALID low with a full FIFO", round));
       if (drop_pulses != 4 * (round + 1))
-        fail($sformatf("round %0d: %0d drop pulses, expected %0d", round, drop_pulses,
-                       4 * (round + 1)));
+        fail($sformatf(
+             "round %0d: %0d drop pulses, expected %0d", round, drop_pulses, 4 * (round + 1)));
       ready_held_low = 1'b0;
       idle_words(20);
       if (matched != results_before + FifoDepth)
-        fail($sformatf("round %0d: %0d results delivered from a full FIFO", round,
-                       matched - results_before));
+        fail($sformatf(
+             "round %0d: %0d results delivered from a full FIFO", round, matched - results_before));
 
       // the next wedge starts with DROPPED
       drive_window(0, 3, 5);
@@ -564,6 +609,7 @@ module tb_servo;
       "random_windows": test_random(300, 100);
       "random_ready":   test_random(60, 15);
       "shared_word":    test_shared_word();
+      "back_to_back":   test_back_to_back();
       "latency":        test_latency();
       "fifo_full":      test_fifo_full();
       "enable_off":     test_enable_off();
