@@ -359,6 +359,13 @@ class nrc_test_servo_wedge extends nrc_servo_test;
 
     setup_loops();
     setup_servo();
+
+    // An offset on the medium keeps the DC estimate away from zero, so the
+    // samples of the wedge carry its frozen value.
+    dc_enable = 1'b1;
+    env.reg_write(nrc_off_dc_ctrl(), 6 << nrc_dc_ctrl_shift_shift());
+    env.source.channel.dc_offset = (1.5 + random_offset(1.0)) *
+        (nrc_random::range(0, 1) ? 1.0 : -1.0);
     select_loop_zone(0);
     activate_bank(1, phase_k, burst_k);
 
@@ -402,6 +409,8 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     check_servo_register(AddrSvDrops, "SV_DROPS");
     $display("servo: %0d results, worst latency %0d words, worst mark error %.3f sample", matched,
              latency_max, mark_error_max);
+    $display("servo: medium offset %.2f LSB, DC estimate %0d", env.source.channel.dc_offset,
+             env.model.dc_estimate());
   endtask
 
   // A split sector whose wedge holds data-rate bits under all eight windows.
@@ -410,7 +419,7 @@ class nrc_test_servo_wedge extends nrc_servo_test;
   task split_with_wedge();
     nrc_sector_plan plan;
     int             first;
-    int             position = 16;
+    int             position = nrc_random::range(0, 7);
     for (int k = 0; k < 8; k++) begin
       int length = (k < 4) ? MarkTaps : 8 * nrc_random::range(2, 6);
       write_window(k, position, length);
