@@ -71,6 +71,14 @@ sideband. A bank swap written while the servo gate rises may go to either
 wedge only when the write was in flight at edge ``w_r + 1``, and the wedge
 must then use one bank for all its windows.
 
+With these weights K_PHASE is 671, and one step of VALUE is 0.39 sample
+instead of 2^-11 sample, because the formula for K_PHASE holds for weights
+of the unit pulse and not for weights scaled to 10 bits. ``servo_spread``
+therefore measures 1.35 times the bound at 20 dB. With K_PHASE at 65535 (a
+step of 0.004 sample) it measures 0.92 to 0.98 times the bound, and
+``servo_linearity`` finds the estimate within 0.1 sample of the delay from
+-0.56 to +0.56 sample and monotonic from -0.88 to +0.88 sample.
+
 Register writes in the top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
 completes. Random initial state of non-reset flops is exercised by running

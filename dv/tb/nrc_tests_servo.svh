@@ -520,11 +520,13 @@ endclass
 class nrc_test_servo_linearity extends nrc_servo_test;
 
   virtual task body();
-    real delays     [$];
-    real estimates  [$];
+    real delays      [$];
+    real estimates   [$];
     real low = 0.0;
     real high = 0.0;
     real tolerance;
+    real rising_low;
+    real rising_high;
     int  centre;
     int  first;
 
@@ -564,8 +566,16 @@ class nrc_test_servo_linearity extends nrc_servo_test;
       if (estimates[i] - delays[i] > tolerance || delays[i] - estimates[i] > tolerance) break;
       low = delays[i];
     end
+    // interval around zero where the estimate never falls as the delay grows
+    rising_high = 0.0;
+    rising_low  = 0.0;
+    for (int i = centre + 1; i < delays.size() && estimates[i] >= estimates[i-1]; i++)
+      rising_high = delays[i];
+    for (int i = centre - 1; i >= 0 && estimates[i] <= estimates[i+1]; i--) rising_low = delays[i];
+
     for (int i = 0; i < delays.size(); i += 8)
       $display("servo linearity: delay %6.3f estimate %6.3f", delays[i], estimates[i]);
+    $display("servo linearity: monotonic from %.3f to %.3f sample", rising_low, rising_high);
     $display("servo linearity: within %.3f sample from %.3f to %.3f sample", tolerance, low, high);
     if (high < 0.5 || low > -0.5)
       fail_test($sformatf("linear range %.3f to %.3f is under half a sample", low, high));
