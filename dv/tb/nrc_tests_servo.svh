@@ -125,6 +125,29 @@ class nrc_servo_test extends nrc_loop_test;
     env.reg_check(addr, env.model.reg_read(addr), what);
   endtask
 
+  // Every servo register at its reset value, then all ones written to each
+  // writable field, and the unmapped holes around them
+  task check_servo_map();
+    int unsigned holes[5] = '{'h0C8, 'h0CC, 'h0FC, 'h380, 'h3FC};
+    for (int unsigned a = AddrSvCtrl; a < 'h400; a += 4) begin
+      if (!nrc_ref_servo::owns(a)) continue;
+      check_servo_register(a, "servo register after reset");
+    end
+    for (int unsigned a = AddrSvMark; a < 'h400; a += 4) begin
+      if (!nrc_ref_servo::owns(a)) continue;
+      servo_write(a, 32'hFFFF_FFFF);
+      check_servo_register(a, "servo register with every bit written");
+    end
+    foreach (holes[i]) begin
+      logic [31:0] data;
+      bit          err;
+      env.apb.write(12'(holes[i]), 32'hFFFF_FFFF, err);
+      if (!err) fail_test($sformatf("write to unmapped 0x%03x completed", holes[i]));
+      env.apb.read(12'(holes[i]), data, err);
+      if (!err) fail_test($sformatf("read of unmapped 0x%03x completed", holes[i]));
+    end
+  endtask
+
   // ===========================================================================
   // Servo stream monitor
   // ===========================================================================
@@ -629,6 +652,7 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
 
     setup_loops();
     setup_servo();
+    check_servo_map();
     compare_on = 1'b0;
     servo_channel(40.0, 1'b1);
 
