@@ -611,6 +611,10 @@ endclass
 // =============================================================================
 class nrc_test_bank_swap_race extends nrc_servo_test;
 
+  static function int unsigned mark_start(int k);
+    return (k == 0) ? 0 : 32 * k + 8;
+  endfunction
+
   // Results of the last wedge from the stream, in window order
   function void wedge_beats(int first, output logic [31:0] got[$]);
     got = {};
@@ -660,7 +664,9 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
     activate_bank(1, phase_k, burst_k);
     write_bank(-1, phase_k, burst_k);
     pending_writes();
-    for (int k = 0; k < 8; k++) write_window(k, (k < 4) ? 32 * k + 8 : 0, (k < 4) ? MarkTaps : 0);
+    // The first mark ends in the rise word, ahead of the edge that swaps.
+    for (int k = 0; k < 8; k++) write_window(k, mark_start(k), (k < 4) ? MarkTaps : 0);
+    write_window(0, 0, 8);
     void'(add_wedge(4));
     env.wait_quiet(20);
     check_servo_register(AddrSvCtrl, "SV_CTRL after the pending swap");
@@ -686,7 +692,7 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
 
       rise = add_wedge(18, 24);
       for (int k = 0; k < 4; k++)
-      place_mark(rise, 32 * k + 8, 0.4 * (2.0 * nrc_random::uniform() - 1.0));
+      place_mark(rise, mark_start(k), 0.4 * (2.0 * nrc_random::uniform() - 1.0));
 
       while (env.word < rise + offset - 1) env.wait_words(1);
       #($urandom_range(0, 2400) * 1ps);
