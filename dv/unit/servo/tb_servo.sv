@@ -383,11 +383,16 @@ module tb_servo;
   // Checks at the end
   // ===========================================================================
   task automatic drain_and_check(int wedges);
+    int trailing;
     ready_held_low = 1'b0;
     ready_percent  = 100;
     idle_words(DrainWords);
     match_beats();
     if (model.results.size() == 0) fail("no window gave a result");
+
+    // Results dropped after the last delivered one show only as pulses.
+    trailing = model.results.size() - matched - skipped;
+    if (trailing > 0 && trailing <= drop_pulses - skipped) skipped += trailing;
     if (skipped != drop_pulses)
       fail($sformatf("%0d results skipped, %0d drop pulses", skipped, drop_pulses));
     if (matched + skipped != model.results.size())
