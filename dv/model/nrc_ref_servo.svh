@@ -16,7 +16,6 @@ localparam int unsigned AddrSvTemplate = 'h340;
 localparam int ServoWindows    = 8;
 localparam int ServoTaps       = 16;
 localparam int ServoMarkMax    = 16;
-localparam int ServoBurstMax   = 1024;
 localparam int ServoPeriodMin  = 4;
 localparam int ServoPeriodMax  = 16;
 localparam int ServoCordicBits = 26;

@@ -38,11 +38,6 @@ class nrc_servo_test extends nrc_loop_test;
   // ===========================================================================
   // Reference pulse and weights
   // ===========================================================================
-  static function real pulse(real t);
-    real ratio = 2.0 * t / ServoPw50;
-    return 1.0 / (1.0 + ratio * ratio);
-  endfunction
-
   static function real pulse_slope(real t);
     real ratio = 2.0 * t / ServoPw50;
     return -(8.0 * t / (ServoPw50 * ServoPw50)) / ((1.0 + ratio * ratio) ** 2);
@@ -650,9 +645,8 @@ class nrc_test_bank_swap_race extends nrc_servo_test;
   endtask
 
   virtual task body();
-    int unsigned scales      [2];
-    int          swapped = 0;
-    int          kept = 0;
+    int swapped = 0;
+    int kept = 0;
 
     setup_loops();
     setup_servo();
