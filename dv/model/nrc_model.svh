@@ -525,6 +525,8 @@ class nrc_model;
     bit                 preset_load;
     bit                 loop_load;
 
+    servo.step(words, adc, dc, servo_gate);
+
     // capture
     samples_older = samples_last;
     samples_last  = samples_now;
@@ -541,8 +543,6 @@ class nrc_model;
       error = (sum <<< 7) - dc;
       dc = int'(nrc_sat(longint'(dc) + (error >>> regs[AddrDcCtrl][3:0]), 16));
     end
-
-    servo.step(w, samples_now, dc_back[1], servo_gate);
 
     // gain integrator and VGA code at this word's capture edge
     update_gain(w);

@@ -3,16 +3,6 @@
 // =============================================================================
 
 // verilog_format: off
-localparam int unsigned AddrSvCtrl     = 'h0C0;
-localparam int unsigned AddrSvDrops    = 'h0C4;
-localparam int unsigned AddrSvMark     = 'h0D0;
-localparam int unsigned AddrSvBurst    = 'h0E0;
-localparam int unsigned AddrSvPeriod   = 'h0F0;
-localparam int unsigned AddrSvPhaseK   = 'h0F4;
-localparam int unsigned AddrSvBurstK   = 'h0F8;
-localparam int unsigned AddrSvWeight   = 'h300;
-localparam int unsigned AddrSvTemplate = 'h340;
-
 localparam int ServoWindows    = 8;
 localparam int ServoTaps       = 16;
 localparam int ServoMarkMax    = 16;
@@ -67,6 +57,7 @@ class nrc_ref_servo;
   // Wedge in progress
   // ---------------------------------------------------------------------------
   bit                       last_gate;
+  int                       dc_last;
   bit                       in_wedge;
   bit                       latched;
   longint                   rise_word;
@@ -91,6 +82,7 @@ class nrc_ref_servo;
     foreach (burst_reg[k]) burst_reg[k] = '0;
     foreach (banks[b]) banks[b] = empty_bank();
     last_gate   = 0;
+    dc_last     = 0;
     in_wedge    = 0;
     latched     = 0;
     wedge_count = 0;
@@ -342,10 +334,12 @@ class nrc_ref_servo;
     if (!gate) in_wedge = 0;
   endfunction
 
-  // Front end copy xd[n] = 4 x[n] - (dc_{w-2} >>> 8)
-  function void step(longint w, const ref int x[8], input int dc_two_back, input bit gate);
+  // Front end copy xd[n] = 4 x[n] - (dc_{w-2} >>> 8). Called before the DC
+  // update of word w, so dc_now is dc_{w-1}.
+  function void step(longint w, logic [47:0] adc, input int dc_now, input bit gate);
     int xd[8];
-    foreach (xd[k]) xd[k] = 4 * x[k] - (dc_two_back >>> 8);
+    foreach (xd[k]) xd[k] = 4 * nrc_sext(adc >> (6 * k), 6) - (dc_last >>> 8);
+    dc_last = dc_now;
     step_xd(w, xd, gate);
   endfunction
 
