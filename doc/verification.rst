@@ -71,6 +71,14 @@ sideband. A bank swap written while the servo gate rises may go to either
 wedge only when the write was in flight at edge ``w_r + 1``, and the wedge
 must then use one bank for all its windows.
 
+With these weights K_PHASE is 671, and one step of VALUE is 0.39 sample
+instead of 2^-11 sample, because the formula for K_PHASE holds for weights
+of the unit pulse and not for weights scaled to 10 bits. ``servo_spread``
+therefore measures 1.35 times the bound at 20 dB. With K_PHASE at 65535 (a
+step of 0.004 sample) it measures 0.92 to 0.98 times the bound, and
+``servo_linearity`` finds the estimate within 0.1 sample of the delay from
+-0.56 to +0.56 sample and monotonic from -0.88 to +0.88 sample.
+
 Register writes in the top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
 completes. Random initial state of non-reset flops is exercised by running
@@ -149,9 +157,11 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top track_jitter`` (prints ``JITTER`` lines; failing at 20 dB,
        known issue)
    * - Servo windows in random order and length, neighbours sharing a word,
-       windows cut by the gate fall, EN low, random initial state
+       windows cut by the gate fall, wedges one word apart, EN low, random
+       initial state
      - ``tb_servo random_windows``, ``tb_servo shared_word``,
-       ``tb_servo gate_cut``, ``tb_servo enable_off``
+       ``tb_servo gate_cut``, ``tb_servo back_to_back``,
+       ``tb_servo enable_off``
    * - Servo results within 16 words of their window end
      - ``tb_servo latency``, ``tb_top servo_wedge``
    * - Servo FIFO held full: drops, DROPPED, SV_DROPS and SV_CTRL.DROP

@@ -667,6 +667,7 @@ class nrc_model;
   function void step(logic [47:0] adc, bit read_gate, bit servo_gate);
     longint w = words;
 
+    servo.step(words, adc, dc, servo_gate);
     capture(w, adc, read_gate, servo_gate);
     update_gain(w);
     acquire(w, read_gate, servo_gate);
@@ -676,14 +677,7 @@ class nrc_model;
     run_framer();
   endfunction
 
-  // ===========================================================================
-  // Front end
-  // ===========================================================================
-  function void capture(longint w, logic [47:0] adc, bit read_gate, bit servo_gate);
-    int r = ring_of(w);
-
-    foreach (samples_captured[k]) samples_captured[k] = nrc_sext(adc >> (6 * k), 6);
-    dc_back[1] = dc_back[0];
+  // ====================================================================    dc_back[1] = dc_back[0];
     dc_back[0] = dc;
 
     if (read_gate && !servo_gate && regs[AddrCtrl][6]) begin
@@ -693,8 +687,6 @@ class nrc_model;
       error = (sum <<< 7) - dc;
       dc = int'(nrc_sat(longint'(dc) + (error >>> regs[AddrDcCtrl][3:0]), 16));
     end
-
-    servo.step(w, samples_captured, dc_back[1], servo_gate);
 
     foreach (samples_captured[k]) ring_samples[r][k] = samples_captured[k];
     ring_read_gate[r]  = read_gate;

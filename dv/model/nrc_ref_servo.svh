@@ -3,11 +3,9 @@
 // =============================================================================
 
 // verilog_format: off
-
 localparam int ServoWindows    = 8;
 localparam int ServoTaps       = 16;
 localparam int ServoMarkMax    = 16;
-localparam int ServoBurstMax   = 1024;
 localparam int ServoPeriodMin  = 4;
 localparam int ServoPeriodMax  = 16;
 localparam int ServoCordicBits = 26;
@@ -17,9 +15,9 @@ localparam int ServoCordicBits = 26;
 // One weight bank
 // =============================================================================
 typedef struct {
-  int          weight [ServoTaps];
-  int          tmpl_i [ServoTaps];
-  int          tmpl_q [ServoTaps];
+  int          weight[ServoTaps];
+  int          tmpl_i[ServoTaps];
+  int          tmpl_q[ServoTaps];
   int unsigned period;
   int unsigned phase_k;
   int unsigned burst_k;
@@ -46,32 +44,33 @@ class nrc_ref_servo;
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  bit                         enable;
-  bit                         swap_pending;
-  int                         active;
-  bit                         drop_flag;
-  int unsigned                drops;
-  logic              [  31:0] mark_reg      [4];
-  logic              [  31:0] burst_reg     [4];
-  nrc_servo_bank_t            banks         [2];
+  bit                       enable;
+  bit                       swap_pending;
+  int                       active;
+  bit                       drop_flag;
+  int unsigned              drops;
+  logic              [31:0] mark_reg     [           4];
+  logic              [31:0] burst_reg    [           4];
+  nrc_servo_bank_t          banks        [           2];
 
   // ---------------------------------------------------------------------------
   // Wedge in progress
   // ---------------------------------------------------------------------------
-  bit                         last_gate;
-  bit                         in_wedge;
-  bit                         latched;
-  longint                     rise_word;
-  int unsigned                wedge_count;
-  int unsigned                wedge_number;
-  bit                         wedge_enable;
-  nrc_servo_window_t          windows       [ServoWindows];
-  bit                         done          [ServoWindows];
-  nrc_servo_bank_t            bank;
-  int                         samples       [$];
+  bit                       last_gate;
+  int                       dc_last;
+  bit                       in_wedge;
+  bit                       latched;
+  longint                   rise_word;
+  int unsigned              wedge_count;
+  int unsigned              wedge_number;
+  bit                       wedge_enable;
+  nrc_servo_window_t        windows      [ServoWindows];
+  bit                       done         [ServoWindows];
+  nrc_servo_bank_t          bank;
+  int                       samples      [           $];
 
   // results in the order of their last samples
-  nrc_servo_result_t          results       [$];
+  nrc_servo_result_t        results      [           $];
 
   function new();
     enable       = 0;
@@ -83,6 +82,7 @@ class nrc_ref_servo;
     foreach (burst_reg[k]) burst_reg[k] = '0;
     foreach (banks[b]) banks[b] = empty_bank();
     last_gate   = 0;
+    dc_last     = 0;
     in_wedge    = 0;
     latched     = 0;
     wedge_count = 0;
@@ -334,10 +334,12 @@ class nrc_ref_servo;
     if (!gate) in_wedge = 0;
   endfunction
 
-  // Front end copy xd[n] = 4 x[n] - (dc_{w-2} >>> 8)
-  function void step(longint w, const ref int x[8], input int dc_two_back, input bit gate);
+  // Front end copy xd[n] = 4 x[n] - (dc_{w-2} >>> 8). Called before the DC
+  // update of word w, so dc_now is dc_{w-1}.
+  function void step(longint w, logic [47:0] adc, input int dc_now, input bit gate);
     int xd[8];
-    foreach (xd[k]) xd[k] = 4 * x[k] - (dc_two_back >>> 8);
+    foreach (xd[k]) xd[k] = 4 * nrc_sext(adc >> (6 * k), 6) - (dc_last >>> 8);
+    dc_last = dc_now;
     step_xd(w, xd, gate);
   endfunction
 
