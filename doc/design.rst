@@ -132,7 +132,7 @@ response held stable. The core-in-reset flag is set asynchronously by
 synchronization.
 
 Equalizer adaptation and register outcomes
-===================================
+==========================================
 
 Adaptation pipeline
 -------------------
@@ -213,7 +213,7 @@ The servo unit drives ``status.servo_rise`` high for one cycle, in cycle
 register file takes it unregistered, so that the swap lands at edge
 ``w_r + 1``. ``status.sv_result`` and ``status.sv_drop`` are one-cycle
 pulses for each queued and each dropped result.
-=======
+
 Loop gains
 ==========
 

@@ -873,14 +873,15 @@ bank,
 .. code-block:: text
 
    f_k   = sum_{i=0..n-1} xd[a + i]·v_i
-   VALUE = sat_16((-(f_k·K_PHASE)) >>> 24)
+   VALUE = sat_16((-(f_k·K_PHASE)) >>> 16)
 
 The weights are the sampled derivative of the reference pulse and the
 estimate is the discrete maximum-likelihood phase of the
 timing-synchronization thesis, sections 6.3.3 and 6.3.6, with error
-``sqrt((N0/2)/vᵀv)``. For a mark of peak amplitude *a* ADC LSB, ``K_PHASE =
-2^33/(a·vᵀv)`` gives VALUE in S4.11 samples, positive when the mark is late
-in its window. The estimate is linear within about a sample of the window
+``sqrt((N0/2)/vᵀv)``. With weights ``v_i = s·h'(i)``, the derivative of
+the unit-peak reference pulse per sample scaled by *s*, and a mark of peak
+amplitude *a* ADC LSB, ``K_PHASE = s·2^25/(a·vᵀv)`` gives VALUE in S4.11
+samples, positive when the mark is late in its window. The estimate is linear within about a sample of the window
 centre, so the servo processor moves each window by the previous results.
 
 Burst amplitude

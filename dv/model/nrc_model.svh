@@ -677,7 +677,14 @@ class nrc_model;
     run_framer();
   endfunction
 
-  // ====================================================================    dc_back[1] = dc_back[0];
+  // ===========================================================================
+  // Front end
+  // ===========================================================================
+  function void capture(longint w, logic [47:0] adc, bit read_gate, bit servo_gate);
+    int r = ring_of(w);
+
+    foreach (samples_captured[k]) samples_captured[k] = nrc_sext(adc >> (6 * k), 6);
+    dc_back[1] = dc_back[0];
     dc_back[0] = dc;
 
     if (read_gate && !servo_gate && regs[AddrCtrl][6]) begin

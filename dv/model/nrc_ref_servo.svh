@@ -174,7 +174,7 @@ class nrc_ref_servo;
   static function int unsigned mark_value(const ref int xd[$], input int unsigned start,
                                           input int unsigned length, input nrc_servo_bank_t b);
     longint sum = mark_sum(xd, start, mark_length(length), b);
-    return int'(nrc_sat((-(sum * longint'(b.phase_k))) >>> 24, 16)) & 'hFFFF;
+    return int'(nrc_sat((-(sum * longint'(b.phase_k))) >>> 16, 16)) & 'hFFFF;
   endfunction
 
   static function void burst_sums(const ref int xd[$], input int unsigned start,

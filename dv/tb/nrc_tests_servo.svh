@@ -44,7 +44,8 @@ class nrc_servo_test extends nrc_loop_test;
   endfunction
 
   // Slope of the unit pulse at each tap, scaled so that the largest weight
-  // is 511, and K_PHASE = 2^33/(a vTv) for the nominal amplitude a.
+  // is 511, and K_PHASE = s 2^25/(a vTv) for that scale s and the nominal
+  // amplitude a.
   function void derive_weights();
     real peak = 0.0;
     for (int i = 0; i < MarkTaps; i++) begin
@@ -58,7 +59,7 @@ class nrc_servo_test extends nrc_loop_test;
       weights[i] = int'($floor(weight_scale * pulse_slope(real'(i) - MarkCentre) + 0.5));
       weight_energy += longint'(weights[i]) * weights[i];
     end
-    phase_k = int'($floor(2.0 ** 33 / (mark_amplitude * real'(weight_energy)) + 0.5));
+    phase_k = int'($floor(weight_scale * 2.0 ** 25 / (mark_amplitude * real'(weight_energy)) + 0.5));
     void'($value$plusargs("phase_k=%d", phase_k));
     if (phase_k > 65535) phase_k = 65535;
   endfunction
@@ -75,7 +76,7 @@ class nrc_servo_test extends nrc_loop_test;
     real slope_sum = 0.0;
     for (int i = 0; i < MarkTaps; i++)
     slope_sum += pulse_slope(real'(i) - MarkCentre) * real'(weights[i]);
-    return 4.0 * mark_amplitude * slope_sum * real'(phase_k) / (2.0 ** 24);
+    return 4.0 * mark_amplitude * slope_sum * real'(phase_k) / (2.0 ** 16);
   endfunction
 
   // ===========================================================================

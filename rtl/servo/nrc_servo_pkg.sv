@@ -41,7 +41,7 @@ package nrc_servo_pkg;
   localparam int unsigned ScaleHalfWidth = ServoScaleWidth / 2;
   localparam int unsigned HalfProductWidth = OperandWidth + ScaleHalfWidth + 1;
   localparam int unsigned ScaledWidth = HalfProductWidth + ScaleHalfWidth;
-  localparam int unsigned PhaseShift = 24;
+  localparam int unsigned PhaseShift = 16;
   localparam int unsigned BurstShift = 16;
 
   typedef logic [Lanes-1:0] lane_mask_t;
