@@ -187,6 +187,7 @@ module nrc_top
   logic        [   StepWidth-1:0] nco_load_step;
   loop_state_e                    nco_loop;
   logic        [   StepWidth-1:0] loop_step;
+  logic        [   StepWidth-1:0] flywheel_step;
   logic        [   StepWidth-1:0] base_step;
   logic signed [   FreqWidth-1:0] loop_freq;
   logic                           freq_clear;
@@ -249,18 +250,19 @@ module nrc_top
   );
 
   nrc_nco u_nco (
-      .clk_i       (clk_i),
-      .rst_ni      (core_rst_n),
-      .sb_i        (slot_word.sb),
-      .loop_i      (nco_loop),
-      .hold_i      (cfg.preset_mode),
-      .load_i      (nco_load),
-      .load_phase_i(nco_load_phase),
-      .load_step_i (nco_load_step),
-      .step_i      (loop_step),
-      .nco_o       (nco_word),
-      .bit_count_o (nco_bit_count),
-      .step_o      (nco_step)
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .sb_i           (slot_word.sb),
+      .loop_i         (nco_loop),
+      .hold_i         (cfg.preset_mode),
+      .load_i         (nco_load),
+      .load_phase_i   (nco_load_phase),
+      .load_step_i    (nco_load_step),
+      .step_i         (loop_step),
+      .flywheel_step_i(flywheel_step),
+      .nco_o          (nco_word),
+      .bit_count_o    (nco_bit_count),
+      .step_o         (nco_step)
   );
 
   // ===========================================================================
@@ -302,6 +304,7 @@ module nrc_top
       .freq_add_valid_i(freq_add_valid),
       .freq_add_i      (freq_add),
       .step_o          (loop_step),
+      .flywheel_step_o (flywheel_step),
       .freq_o          (loop_freq),
       .gain_err_valid_o(loop_gain_valid),
       .gain_err_o      (loop_gain_err),

@@ -22,8 +22,9 @@ module nrc_loop_filter
     input  logic                        freq_clear_i,
     input  logic                        freq_add_valid_i,
     input  logic signed [FreqWidth-1:0] freq_add_i,
-    // step of the next word and integrator
+    // step of the next word in read, its flywheel step outside, integrator
     output logic        [StepWidth-1:0] step_o,
+    output logic        [StepWidth-1:0] flywheel_step_o,
     output logic signed [FreqWidth-1:0] freq_o
 );
 
@@ -133,7 +134,9 @@ module nrc_loop_filter
   endfunction
 
   logic      [  FreqShift:0] low_sum;
+  raw_step_t                 base_only;
   raw_step_t                 base_prop;
+  raw_step_t                 freq_part;
   raw_step_t                 raw_sum;
   logic      [StepWidth-1:0] step_sum;
   logic      [StepWidth-1:0] step_over;
@@ -142,11 +145,13 @@ module nrc_loop_filter
   logic      [StepWidth-1:0] step_q;
 
   assign low_sum = {1'b0, freq_base[FreqShift-1:0]} + {1'b0, addend[FreqShift-1:0]};
-  assign base_prop = raw_step_t'($signed({1'b0, base_step_i})) + raw_step_t'(prop_q);
-  assign raw_sum    = base_prop + raw_step_t'(freq_base >>> FreqShift) +
-      raw_step_t'(addend >>> FreqShift) + raw_step_t'($signed(
+  assign base_only = raw_step_t'($signed({1'b0, base_step_i}));
+  assign base_prop = base_only + raw_step_t'(prop_q);
+  assign freq_part = raw_step_t'(freq_base >>> FreqShift) + raw_step_t'(addend >>> FreqShift) +
+      raw_step_t'($signed(
       {1'b0, low_sum[FreqShift]}
   ));
+  assign raw_sum = base_prop + freq_part;
 
   assign step_sum = clamp_step(raw_sum);
   assign step_over = clamp_step(base_prop + raw_step_t'(FreqMax >>> FreqShift));
@@ -161,15 +166,33 @@ module nrc_loop_filter
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= StepReset;
+  // A word outside a read flywheels without the proportional term, so the
+  // NCO picks this step by the sideband of the word it is processing.
+  logic [StepWidth-1:0] flywheel_d;
+  logic [StepWidth-1:0] flywheel_q;
+
+  always_comb begin
+    if (freq_over) begin
+      flywheel_d = clamp_step(base_only + raw_step_t'(FreqMax >>> FreqShift));
+    end else if (freq_under) begin
+      flywheel_d = clamp_step(base_only + raw_step_t'(FreqMin >>> FreqShift));
     end else begin
-      step_q <= step_d;
+      flywheel_d = clamp_step(base_only + freq_part);
     end
   end
 
-  assign step_o = step_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q     <= StepReset;
+      flywheel_q <= StepReset;
+    end else begin
+      step_q     <= step_d;
+      flywheel_q <= flywheel_d;
+    end
+  end
+
+  assign step_o          = step_q;
+  assign flywheel_step_o = flywheel_q;
 
   // ===========================================================================
   // Assertions
@@ -179,6 +202,8 @@ module nrc_loop_filter
   assign freq_high = StepWidth'(freq_d >>> FreqShift);
 
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
+  `NRC_ASSERT(FlywheelInRange_A, flywheel_q >= StepMin && flywheel_q <= StepMax)
+  `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_q == '0) |-> (flywheel_d == step_d))
   `NRC_ASSERT(SplitStepMatchesSum_A,
               freq_over || freq_under || raw_sum == base_prop + raw_step_t'(freq_high))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))

@@ -18,8 +18,9 @@ module nrc_nco
     input  logic                        load_i,
     input  logic        [StepWidth-1:0] load_phase_i,
     input  logic        [StepWidth-1:0] load_step_i,
-    // step of every word without a load
+    // step of every word without a load, in a read and outside one
     input  logic        [StepWidth-1:0] step_i,
+    input  logic        [StepWidth-1:0] flywheel_step_i,
     // positions and status
     output nco_word_t                   nco_o,
     output bit_index_t                  bit_count_o,
@@ -93,6 +94,7 @@ module nrc_nco
   logic        [StepWidth-1:0] step_q;
 
   logic                        load;
+  logic                        in_read;
   logic        [StepWidth-1:0] phase_used;
   logic        [StepWidth-1:0] step_used;
   multiples_t                  multiples_used;
@@ -100,9 +102,10 @@ module nrc_nco
   logic        [      Lanes:0] below;
   lane_count_t                 count;
 
-  assign load           = running_q && load_i;
-  assign phase_used     = load ? load_phase_i : phase_q;
-  assign step_used      = load ? load_step_q : (hold_i ? step_q : step_i);
+  assign load = running_q && load_i;
+  assign phase_used = load ? load_phase_i : phase_q;
+  assign in_read = sb_i.read_gate && !sb_i.servo_gate;
+  assign step_used = load ? load_step_q : hold_i ? step_q : (in_read ? step_i : flywheel_step_i);
   assign multiples_used = step_multiples(step_used);
 
   always_comb begin
@@ -218,6 +221,8 @@ module nrc_nco
   `NRC_ASSUME(LoadStepSettled_M, load |-> load_step_i == $past(load_step_i))
   `NRC_ASSUME(LoadPhaseBelowStep_M, load |-> load_phase_i < load_step_q)
   `NRC_ASSUME(LoopStepInRange_M, !running_q || hold_i || (step_i >= StepMin && step_i <= StepMax))
+  `NRC_ASSUME(FlywheelStepInRange_M,
+              !running_q || (flywheel_step_i >= StepMin && flywheel_step_i <= StepMax))
   `NRC_ASSUME(LoopStateKnown_M, loop_i != LoopRsvd)
   `NRC_ASSERT(HeldStepKept_A, (running_q && hold_i && !load) |=> $stable(step_q))
   `NRC_COVER(LoadTaken_C, load)

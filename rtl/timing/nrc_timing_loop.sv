@@ -25,6 +25,7 @@ module nrc_timing_loop
     input  logic signed [   FreqWidth-1:0] freq_add_i,
     // NCO step and integrator
     output logic        [   StepWidth-1:0] step_o,
+    output logic        [   StepWidth-1:0] flywheel_step_o,
     output logic signed [   FreqWidth-1:0] freq_o,
     // gain error to the front end, S7.8
     output logic                           gain_err_valid_o,
@@ -190,6 +191,7 @@ module nrc_timing_loop
       .freq_add_valid_i(freq_add_valid_i),
       .freq_add_i      (freq_add_i),
       .step_o          (step_o),
+      .flywheel_step_o (flywheel_step_o),
       .freq_o          (freq_o)
   );
 
