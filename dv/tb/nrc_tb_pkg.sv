@@ -164,6 +164,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_flow.svh"
   `include "nrc_tests_loop.svh"
   `include "nrc_tests_edge.svh"
+  `include "nrc_tests_acq.svh"
   `include "nrc_tests.svh"
 
 endpackage

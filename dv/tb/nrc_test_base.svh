@@ -110,6 +110,8 @@ typedef struct {
   int unsigned vga;
   bit          win32;
   int unsigned win_count;
+  int unsigned res_count;
+  int unsigned delay;
   int unsigned tone_inc;
   int unsigned acq_kp;
   int unsigned acq_ep;
@@ -125,32 +127,41 @@ typedef struct {
 
 class nrc_test_base;
 
+  // Fields of the register map that the C header does not carry
+  localparam int unsigned FreqTolOffset = 'h068;
+  localparam int ZoneCfgResCountShift = 16;
+  localparam int ZoneCfgDelayShift = 24;
+  localparam int StatusLoadHeldShift = 8;
+  localparam int StatusDelayShift = 12;
+  localparam logic [31:0] StatusLoadHeld = 32'h0000_0100;
+  localparam logic [31:0] StatusDelay = 32'h0000_F000;
+
   // ===========================================================================
   // Acquisition settings per zone
   // ===========================================================================
-  // Each row is {WIN32, WIN_COUNT, acquisition KP, EP, KI, EI, tracking KP,
-  // EP, KI, EI}. They were the best of a grid run on the reference model at
-  // 26 dB with offsets of 0 and +-0.4 %, among the windows whose load still
-  // lands ahead of the mark when the gate rises 8 bits into the preamble. KI
-  // is at its cap (255 with EI at 0) in every zone.
+  // Each row is {WIN32, WIN_COUNT, RES_COUNT, DELAY, acquisition KP, EP, KI,
+  // EI, tracking KP, EP, KI, EI}. The windows and delays are the register
+  // reset values. The gains were the best of a grid run on the reference
+  // model at 26 dB with offsets of 0 and +-0.4 %, and KI is at its cap (255
+  // with EI at 0) in every zone.
   // verilog_format: off
-  int unsigned zone_table[Zones][10] = '{
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 4,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 3,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{1, 3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 5,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 3,   160, 0, 255, 0,    80, 0, 255, 0}
+  int unsigned zone_table[Zones][12] = '{
+    '{0, 6, 6,  0,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  2,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  3,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  4,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  4,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  5,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  6,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  8,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  9,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 10,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 10,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0}
   };
   // verilog_format: on
 
@@ -235,6 +246,10 @@ class nrc_test_base;
     return int'($floor(real'(1 << 27) / real'(16 + z) + 0.5));
   endfunction
 
+  static function int unsigned reset_delay(int z);
+    return int'($floor(11.0 * real'(z) / 15.0 + 0.5));
+  endfunction
+
   static function int unsigned reset_tone(int z);
     return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
   endfunction
@@ -246,7 +261,9 @@ class nrc_test_base;
       setup.step        = reset_step(z);
       setup.vga         = 128;
       setup.win32       = 1'b0;
-      setup.win_count   = 3;
+      setup.win_count   = 6;
+      setup.res_count   = 6;
+      setup.delay       = reset_delay(z);
       setup.tone_inc    = reset_tone(z);
       setup.acq_kp      = 0;
       setup.acq_ep      = 0;
@@ -283,14 +300,16 @@ class nrc_test_base;
       int window;
       zone_setup[z].win32       = zone_table[z][0] != 0;
       zone_setup[z].win_count   = zone_table[z][1];
-      zone_setup[z].acq_kp      = zone_table[z][2];
-      zone_setup[z].acq_ep      = zone_table[z][3];
-      zone_setup[z].acq_ki      = zone_table[z][4];
-      zone_setup[z].acq_ei      = zone_table[z][5];
-      zone_setup[z].trk_kp      = zone_table[z][6];
-      zone_setup[z].trk_ep      = zone_table[z][7];
-      zone_setup[z].trk_ki      = zone_table[z][8];
-      zone_setup[z].trk_ei      = zone_table[z][9];
+      zone_setup[z].res_count   = zone_table[z][2];
+      zone_setup[z].delay       = zone_table[z][3];
+      zone_setup[z].acq_kp      = zone_table[z][4];
+      zone_setup[z].acq_ep      = zone_table[z][5];
+      zone_setup[z].acq_ki      = zone_table[z][6];
+      zone_setup[z].acq_ei      = zone_table[z][7];
+      zone_setup[z].trk_kp      = zone_table[z][8];
+      zone_setup[z].trk_ep      = zone_table[z][9];
+      zone_setup[z].trk_ki      = zone_table[z][10];
+      zone_setup[z].trk_ei      = zone_table[z][11];
       window                    = zone_setup[z].win32 ? 32 : 16;
       zone_setup[z].tone_target = int'(preamble_magnitude(window));
       zone_setup[z].pre_thresh  = int'(threshold_fraction * preamble_magnitude(window));
@@ -300,7 +319,9 @@ class nrc_test_base;
   function logic [31:0] zone_cfg_word(int z);
     return (32'(zone_setup[z].vga) << nrc_zone_cfg_vga_shift()) |
            (32'(zone_setup[z].win32) << nrc_zone_cfg_win32_shift()) |
-           (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift());
+           (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift()) |
+           (32'(zone_setup[z].res_count) << ZoneCfgResCountShift) |
+           (32'(zone_setup[z].delay) << ZoneCfgDelayShift);
   endfunction
 
   function logic [31:0] acq_gain_word(int z);
@@ -764,9 +785,11 @@ class nrc_test_base;
   endtask
 
   // STATUS once the input is quiet and the pipeline has drained: no attempt,
-  // no packet, no held beat, state Idle, and the frequency flag
+  // no packet, no held beat, state Idle, the frequency flag, and LOAD_HELD and
+  // DELAY as the model left them
   task check_idle_status(string what);
     logic [31:0] expected = 32'(env.expected_freq_valid()) << nrc_status_freq_valid_shift();
+    expected |= env.model.reg_read(nrc_off_status()) & (StatusLoadHeld | StatusDelay);
     env.reg_check(nrc_off_status(), expected, {"STATUS ", what});
   endtask
 

@@ -627,11 +627,9 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_uc1_random             uc1_random;
   nrc_test_half_bit_phase         half_bit_phase;
   nrc_test_gate_drop_acquire      gate_drop_acquire;
-  nrc_test_two_sectors_offset     two_sectors_offset;
   nrc_test_split_sector           split_sector;
   nrc_test_no_preamble            no_preamble;
   nrc_test_loss_of_lock           loss_of_lock;
-  nrc_test_gate_sweep             gate_sweep;
   nrc_test_loop_response          loop_response;
   nrc_test_acq_stats              acq_stats;
   nrc_test_overflow_first_packet  overflow_first_packet;
@@ -706,10 +704,6 @@ function automatic nrc_test_base create_test(string name);
       gate_drop_acquire = new();
       return gate_drop_acquire;
     end
-    "two_sectors_offset": begin
-      two_sectors_offset = new();
-      return two_sectors_offset;
-    end
     "split_sector": begin
       split_sector = new();
       return split_sector;
@@ -721,10 +715,6 @@ function automatic nrc_test_base create_test(string name);
     "loss_of_lock": begin
       loss_of_lock = new();
       return loss_of_lock;
-    end
-    "gate_sweep": begin
-      gate_sweep = new();
-      return gate_sweep;
     end
     "loop_response": begin
       loop_response = new();
@@ -746,7 +736,7 @@ function automatic nrc_test_base create_test(string name);
       end_alignment_train = new();
       return end_alignment_train;
     end
-    default: return null;
+    default: return create_acq_test(name);
   endcase
 endfunction
 

@@ -7,8 +7,8 @@
 // =============================================================================
 // Tests of one function (splits, loss of lock, timeouts, gate drops) run in
 // zones up to 10, where acquisition with the zone table is dependable at
-// 30 dB. The top zones are left to uc1_random, gate_sweep, loop_response and
-// acq_stats, which measure how well the loops perform there.
+// 30 dB. The top zones are left to uc1_random, loop_response, acq_stats and
+// the acquisition tests, which measure how well the loops perform there.
 class nrc_loop_test extends nrc_test_base;
 
   real snr_db       = 30.0;
@@ -480,54 +480,6 @@ class nrc_test_gate_drop_acquire extends nrc_loop_test;
 endclass
 
 // =============================================================================
-// Two sectors at opposite frequency offsets with a wedge between them
-// =============================================================================
-class nrc_test_two_sectors_offset extends nrc_loop_test;
-
-  real frequency_tolerance = 0.0005;
-
-  task run_pair(int z);
-    nrc_sector_plan first;
-    nrc_sector_plan second;
-    nrc_load_t      load;
-    string          what;
-
-    what = $sformatf("zone %0d", z);
-    env.wait_quiet();
-    sector_bits = 4096;
-    program_sync();
-    select_loop_zone(z);
-
-    first = loop_plan(ExpectGood, 0.004, random_offset(8.0));
-    first.writer = new_writer(sector_bits);
-    run_sector(first, {what, ", +0.4 %"}, load);
-    if (load.held) fail_test($sformatf("%s: the first sector started held", what));
-    check_frequency(first, frequency_tolerance, {what, ", after +0.4 %"});
-
-    // a wedge with the read gate low leaves the flag set
-    env.source.add(lead_words, 1'b1);
-    env.source.add(48, 1'b1, 1'b0, 1'b1);
-    env.source.add(16, 1'b1);
-    env.wait_quiet();
-    if (!env.expected_freq_valid()) fail_test($sformatf("%s: the first sector left no flag", what));
-    check_idle_status({what, " after the wedge"});
-
-    second = loop_plan(ExpectGood, -0.004, random_offset(8.0));
-    second.writer = new_writer(sector_bits);
-    run_sector(second, {what, ", -0.4 % from the held frequency"}, load);
-    if (!load.held) fail_test($sformatf("%s: the second sector did not keep the frequency", what));
-    check_frequency(second, frequency_tolerance, {what, ", after -0.4 %"});
-  endtask
-
-  virtual task body();
-    setup_loops();
-    run_pair(0);
-    run_pair(10);
-  endtask
-
-endclass
-
-// =============================================================================
 // Sector split by a servo wedge
 // =============================================================================
 class nrc_test_split_sector extends nrc_loop_test;
@@ -705,48 +657,6 @@ class nrc_test_loss_of_lock extends nrc_loop_test;
     run_zone(0);
     run_zone(10);
     run_zone(nrc_random::range(1, 9));
-  endtask
-
-endclass
-
-// =============================================================================
-// Read gate rise swept across the preamble start at the top rate
-// =============================================================================
-class nrc_test_gate_sweep extends nrc_loop_test;
-
-  real latest_load = 120.0;
-
-  virtual task body();
-    int  z = Zones - 1;
-    real worst = -1.0e9;
-
-    setup_loops();
-    preset_on_read = 1'b1;
-    sector_bits = 512;
-    program_sync();
-    select_loop_zone(z);
-    env.scoreboard.check_latency = 1'b1;
-
-    for (int step = -8; step <= 8; step++) begin
-      nrc_sector_plan plan;
-      nrc_load_t      load;
-      real            offset = real'(step) + ((step < 8) ? nrc_random::uniform() : 0.0);
-      real            load_bit;
-      real            phase_error;
-      real            frequency_error;
-
-      env.wait_quiet();
-      plan = loop_plan(ExpectGood, random_offset(0.004), offset);
-      plan.writer = new_writer(sector_bits);
-      run_sector(plan, $sformatf("gate %.2f bits", offset), load);
-      load_errors(plan, load, load_bit, phase_error, frequency_error);
-      $display("gate_sweep: gate %6.2f bits, load at preamble bit %6.1f", offset, load_bit);
-      if (load_bit > worst) worst = load_bit;
-      if (load_bit >= latest_load)
-        fail_test($sformatf("gate %.2f bits: load at preamble bit %.1f", offset, load_bit));
-    end
-    $display("gate_sweep: latest load at preamble bit %.1f", worst);
-    report_latency();
   endtask
 
 endclass

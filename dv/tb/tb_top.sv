@@ -122,9 +122,20 @@ module tb_top;
       tvalid |-> ((tkeep & (tkeep + 8'd1)) == 8'd0))
   else fail_test($sformatf("TKEEP 0x%02x is not a prefix", tkeep));
 
+  // A beat before the last may be partial once in a packet, as the beat that
+  // ends the part before the wedge of a split sector.
+  logic partial_seen;
+
+  always @(posedge clk) begin
+    if (stream_off) partial_seen <= 1'b0;
+    else if (tvalid && tready && tlast) partial_seen <= 1'b0;
+    else if (tvalid && tready && tkeep != 8'hFF) partial_seen <= 1'b1;
+  end
+
   AxisKeepFull_A :
-  assert property (@(posedge clk) disable iff (stream_off) tvalid && !tlast |-> tkeep == 8'hFF)
-  else fail_test($sformatf("TKEEP 0x%02x on a beat other than the last", tkeep));
+  assert property (@(posedge clk) disable iff (stream_off)
+      tvalid && !tlast && partial_seen |-> tkeep == 8'hFF)
+  else fail_test($sformatf("second partial TKEEP 0x%02x before the last beat", tkeep));
 
   AxisBadOnLast_A :
   assert property (@(posedge clk) disable iff (stream_off) tvalid && tuser[1] |-> tlast)

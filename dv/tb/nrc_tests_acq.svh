@@ -1,0 +1,844 @@
+// =============================================================================
+// nrc_tests_acq.svh : acquisition, delay line and split-sector edge tests
+// =============================================================================
+
+// =============================================================================
+// Shared helpers
+// =============================================================================
+class nrc_acq_test extends nrc_loop_test;
+
+  // ===========================================================================
+  // Registers while words are flowing
+  // ===========================================================================
+  // A write during a sector, for fields that the specification latches at
+  // the next attempt. The model takes it when the access completes, a few
+  // words after the DUT, which is safe because nothing reads the field until
+  // the next start.
+  task write_live(int unsigned addr, logic [31:0] data);
+    bit err;
+    env.apb.write(12'(addr), data, err);
+    if (err) fail_test($sformatf("write of 0x%08x to 0x%03x returned PSLVERR", data, addr));
+    env.model.reg_write(addr, data);
+    if ((addr & 'hFFC) == nrc_off_ctrl()) env.note_zone(int'((data >> nrc_ctrl_zone_shift()) & 'hF));
+  endtask
+
+  task wait_for_word(longint target);
+    while (env.word < target) env.wait_words(1);
+  endtask
+
+  task read_status(output logic [31:0] status);
+    env.reg_read(nrc_off_status(), status);
+  endtask
+
+  static function int status_delay(logic [31:0] status);
+    return int'((status & StatusDelay) >> StatusDelayShift);
+  endfunction
+
+  static function bit status_load_held(logic [31:0] status);
+    return (status & StatusLoadHeld) != 0;
+  endfunction
+
+  task check_delay(int expected, string what);
+    logic [31:0] status;
+    read_status(status);
+    $display("%s: STATUS.DELAY %0d", what, status_delay(status));
+    if (status_delay(status) != expected)
+      fail_test($sformatf("%s: STATUS.DELAY %0d, expected %0d", what, status_delay(status), expected));
+  endtask
+
+  function int delay_of(int z);
+    return (zone_setup[z].delay > 12) ? 12 : int'(zone_setup[z].delay);
+  endfunction
+
+  // Gate rise between 0 and 8 bits after the preamble start
+  function real gate_placement();
+    return 8.0 * nrc_random::uniform();
+  endfunction
+
+  // ===========================================================================
+  // Sector checks
+  // ===========================================================================
+  function nrc_load_t only_load(nrc_sector_plan plan, string what);
+    nrc_load_t found[$];
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
+    return found[0];
+  endfunction
+
+  function real load_position(nrc_sector_plan plan, nrc_load_t load);
+    real load_bit;
+    real phase_error;
+    real frequency_error;
+    load_errors(plan, load, load_bit, phase_error, frequency_error);
+    return load_bit;
+  endfunction
+
+  // One load per sector, held as expected (negative for either), no slip,
+  // and the loop registers against the model
+  task check_sector(nrc_sector_plan plan, string what, int expect_held, output nrc_load_t load);
+    real   load_bit;
+    real   phase_error;
+    real   frequency_error;
+    real   worst;
+    string report;
+
+    load = only_load(plan, what);
+    if (expect_held >= 0 && load.held != expect_held)
+      fail_test($sformatf("%s: LOAD_HELD %0d, expected %0d", what, load.held, expect_held));
+    load_errors(plan, load, load_bit, phase_error, frequency_error);
+    worst  = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
+    report = $sformatf("%s: load word %0d at preamble bit %.1f", what, load.word, load_bit);
+    report = {report, $sformatf(", phase error %.3f bit", phase_error)};
+    report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
+    report = {report, $sformatf(", worst phase %.3f bit, held %0d", worst, load.held)};
+    $display("%s", report);
+    check_loop_registers(what);
+    env.model.word_log.delete();
+  endtask
+
+  task read_sector(nrc_sector_plan plan, string what, int expect_held, output nrc_load_t load);
+    schedule(plan);
+    finish_plans();
+    check_sector(plan, what, expect_held, load);
+  endtask
+
+  function nrc_sector_plan random_sector(real offset, int unsigned bits);
+    nrc_sector_plan plan = loop_plan(ExpectGood, offset, gate_placement());
+    plan.writer = new_writer(bits);
+    return plan;
+  endfunction
+
+  // Plan in zone z without selecting it yet
+  function nrc_sector_plan plan_in_zone(int z, real offset, int unsigned bits);
+    int             saved_zone = zone;
+    real            saved_rate = samples_per_bit;
+    nrc_sector_plan plan;
+    zone            = z;
+    samples_per_bit = zone_samples_per_bit(z);
+    plan            = random_sector(offset, bits);
+    zone            = saved_zone;
+    samples_per_bit = saved_rate;
+    return plan;
+  endfunction
+
+  // ===========================================================================
+  // Two sectors with the read gate low for gap words between them
+  // ===========================================================================
+  // The channel pulse width and noise follow the bit rate, so the rate of the
+  // second sector is switched in as its preamble starts.
+  function void schedule_pair(nrc_sector_plan first, nrc_sector_plan second, longint gap);
+    longint start = fresh_medium();
+    real    finish;
+
+    first.data = first.writer.data;
+    second.data = second.writer.data;
+    env.source.channel.amplitude = eq_case.amplitude;
+
+    first.gate_rise = start + lead_words;
+    first.start_time = 8.0 * first.gate_rise - first.gate_offset * first.samples_per_bit;
+    place_bits(first, first.writer.nrz, first.start_time);
+    finish = first.start_time + (first.writer.nrz.size() + 2) * first.samples_per_bit;
+    first.gate_end = longint'($ceil(finish / 8.0)) + 1;
+
+    second.gate_rise = first.gate_end + gap;
+    second.start_time = 8.0 * second.gate_rise - second.gate_offset * second.samples_per_bit;
+    if (second.start_time < finish + 8.0)
+      fail_test("the second preamble overlaps the first sector on the medium");
+    place_bits(second, second.writer.nrz, second.start_time);
+    finish = second.start_time + (second.writer.nrz.size() + 2) * second.samples_per_bit;
+    second.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+    env.source.channel.samples_per_bit = first.samples_per_bit;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(first.gate_end - first.gate_rise, 1'b1, 1'b1);
+    env.source.add(gap, 1'b1);
+    env.source.add(second.gate_end - second.gate_rise, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(first);
+    plans.push_back(second);
+  endfunction
+
+  task switch_rate_at(longint word, real rate);
+    wait_for_word(word - 1);
+    env.source.channel.samples_per_bit = rate;
+  endtask
+
+endclass
+
+// =============================================================================
+// Read-gate rise swept over its allowed placement
+// =============================================================================
+class nrc_test_gate_sweep extends nrc_acq_test;
+
+  real latest_load = 120.0;
+
+  // Nine placements from 0 to 8 bits after the preamble start, both ends
+  // exactly. Every start loads the zone step.
+  task sweep_zone(int z, bit deadline, output real latest);
+    latest = -1.0e9;
+    env.wait_quiet();
+    select_loop_zone(z);
+    for (int step = 0; step <= 8; step++) begin
+      nrc_sector_plan plan;
+      nrc_load_t      load;
+      real            offset = real'(step);
+      real            load_bit;
+      string          what;
+
+      if (step > 0 && step < 8) offset -= nrc_random::uniform();
+      env.wait_quiet();
+      plan = loop_plan(ExpectGood, random_offset(0.004), offset);
+      plan.writer = new_writer(sector_bits);
+      what = $sformatf("zone %0d, gate %.2f bits, %.3f %%", z, offset,
+                       100.0 * plan.frequency_offset);
+      read_sector(plan, what, 0, load);
+      load_bit = load_position(plan, load);
+      $display("gate_sweep: zone %0d, gate %5.2f bits, load at preamble bit %6.1f", z, offset,
+               load_bit);
+      if (load_bit > latest) latest = load_bit;
+      if (deadline && load_bit >= latest_load)
+        fail_test($sformatf("%s: load at preamble bit %.1f", what, load_bit));
+    end
+  endtask
+
+  virtual task body();
+    real top;
+    real middle;
+
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 512;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    sweep_zone(Zones - 1, 1'b1, top);
+    sweep_zone(8, 1'b0, middle);
+    $display("gate_sweep: latest load at preamble bit %.1f in zone %0d, %.1f in zone 8", top,
+             Zones - 1, middle);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Load position and latency in every zone
+// =============================================================================
+class nrc_test_load_survey extends nrc_acq_test;
+
+  real latest_load = 120.0;
+
+  // The gate at its latest placement gives the latest load, and at its
+  // earliest the earliest one. Each zone line gives both loads, the zone's
+  // windows and delay, and its worst bit latency.
+  virtual task body();
+    real placements[2] = '{8.0, 0.0};
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 512;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    for (int z = 0; z < Zones; z++) begin
+      real loaded[2];
+      env.wait_quiet();
+      select_loop_zone(z);
+      foreach (placements[i]) begin
+        nrc_sector_plan plan;
+        nrc_load_t      load;
+        string          what = $sformatf("zone %0d, gate %.1f bits", z, placements[i]);
+        env.wait_quiet();
+        plan = loop_plan(ExpectGood, random_offset(0.004), placements[i]);
+        plan.writer = new_writer(sector_bits);
+        read_sector(plan, what, 0, load);
+        loaded[i] = load_position(plan, load);
+      end
+      $display("load_survey: zone %2d WIN_COUNT %0d DELAY %2d load at preamble bit %6.1f (gate 8) %6.1f (gate 0) latency %0d words",
+               z, zone_setup[z].win_count, zone_setup[z].delay, loaded[0], loaded[1],
+               env.scoreboard.latency_max[z]);
+      if (loaded[0] >= latest_load)
+        fail_test($sformatf("zone %0d: load at preamble bit %.1f", z, loaded[0]));
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Two sectors at different frequency offsets with a wedge between them
+// =============================================================================
+class nrc_test_two_sectors_offset extends nrc_acq_test;
+
+  real frequency_tolerance = 0.0005;
+
+  // The first sector loads the zone step. The second starts from the held
+  // frequency, and its load keeps it only when the measurement lies within
+  // FREQ_TOL of it.
+  task run_pair(int z, real first_offset, real second_offset, bit expect_held);
+    nrc_sector_plan        first;
+    nrc_sector_plan        second;
+    nrc_load_t             load;
+    logic           [31:0] status;
+    string                 what;
+
+    what = $sformatf("zone %0d, %.2f %% then %.2f %%", z, 100.0 * first_offset,
+                     100.0 * second_offset);
+    env.wait_quiet();
+    preset_on_read = 1'b1;
+    select_loop_zone(z);
+    first = random_sector(first_offset, sector_bits);
+    read_sector(first, {what, ", first"}, 0, load);
+    check_frequency(first, frequency_tolerance, {what, ", after the first"});
+
+    // a wedge with the read gate low leaves the flag set
+    env.source.add(lead_words, 1'b1);
+    env.source.add(48, 1'b1, 1'b0, 1'b1);
+    env.source.add(16, 1'b1);
+    env.wait_quiet();
+    if (!env.expected_freq_valid()) fail_test($sformatf("%s: the first sector left no flag", what));
+    check_idle_status({what, ", after the wedge"});
+
+    preset_on_read = 1'b0;
+    env.reg_write(nrc_off_ctrl(), ctrl_word());
+    second = random_sector(second_offset, sector_bits);
+    read_sector(second, {what, ", second"}, expect_held, load);
+    read_status(status);
+    if (status_load_held(status) != expect_held)
+      fail_test($sformatf("%s: STATUS.LOAD_HELD %0d", what, status_load_held(status)));
+    $display("two_sectors_offset: %s, second load held %0d, measured dF %0d", what, load.held,
+             load.freq_add);
+    check_frequency(second, frequency_tolerance, {what, ", after the second"});
+  endtask
+
+  virtual task body();
+    int zones[2] = '{0, Zones - 1};
+    setup_loops();
+    sector_bits = 2048;
+    program_sync();
+    foreach (zones[i]) begin
+      run_pair(zones[i], 0.004, -0.004, 1'b0);
+      run_pair(zones[i], -0.004, 0.004, 1'b0);
+      run_pair(zones[i], 0.001, 0.0012, 1'b1);
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Back-to-back sectors in zones of different DELAY
+// =============================================================================
+class nrc_test_delay_change extends nrc_acq_test;
+
+  // The second zone is selected during the first sector, which the
+  // specification allows because the zone is latched at a start. The delay
+  // in use changes only when the gate was low for 12 words before the start.
+  task run_change(int from_zone, int to_zone, longint gap);
+    nrc_sector_plan first;
+    nrc_sector_plan second;
+    nrc_load_t      load;
+    int             expected;
+    string          what;
+
+    what = $sformatf("zone %0d to %0d, gap %0d", from_zone, to_zone, gap);
+    expected = (gap >= 12) ? delay_of(to_zone) : delay_of(from_zone);
+    env.wait_quiet();
+    select_loop_zone(from_zone);
+
+    // one loss-of-lock threshold serves both sectors, the looser one
+    if (lock_threshold(to_zone) > lock_threshold(from_zone))
+      env.reg_write(nrc_off_lock_thresh(), lock_threshold(to_zone));
+    first = random_sector(random_offset(0.004), sector_bits);
+    second = plan_in_zone(to_zone, random_offset(0.004), sector_bits);
+    schedule_pair(first, second, gap);
+
+    zone = to_zone;
+    samples_per_bit = zone_samples_per_bit(to_zone);
+    wait_for_word(first.gate_rise + 60);
+    write_live(nrc_off_ctrl(), ctrl_word());
+    if (env.word >= first.gate_end - 8) fail_test($sformatf("%s: zone written too late", what));
+    switch_rate_at(longint'($floor(second.start_time / 8.0)), second.samples_per_bit);
+    env.scoreboard.zone = to_zone;
+    finish_plans();
+
+    check_sector(first, {what, ", first"}, 0, load);
+    check_sector(second, {what, ", second"}, 0, load);
+    check_delay(expected, what);
+  endtask
+
+  // A DELAY write during a sector applies from the next start.
+  task run_live_write(int z, int unsigned new_delay);
+    nrc_sector_plan        plan;
+    nrc_load_t             load;
+    logic           [31:0] status;
+    int unsigned           old_delay = zone_setup[z].delay;
+    string                 what;
+
+    what = $sformatf("zone %0d, DELAY %0d written during a sector", z, new_delay);
+    env.wait_quiet();
+    select_loop_zone(z);
+    plan = random_sector(random_offset(0.004), sector_bits);
+    schedule(plan);
+    wait_for_word(plan.gate_rise + 60);
+    zone_setup[z].delay = new_delay;
+    write_live(nrc_off_zone_cfg(z), zone_cfg_word(z));
+    read_status(status);
+    if (env.word >= plan.gate_end) fail_test($sformatf("%s: written too late", what));
+    if (status_delay(status) != old_delay)
+      fail_test($sformatf("%s: STATUS.DELAY %0d during the sector", what, status_delay(status)));
+    finish_plans();
+    check_sector(plan, {what, ", sector"}, 0, load);
+    check_delay(old_delay, {what, ", after the sector"});
+
+    plan = random_sector(random_offset(0.004), sector_bits);
+    read_sector(plan, {what, ", next sector"}, 0, load);
+    check_delay(new_delay, {what, ", next sector"});
+
+    zone_setup[z].delay = old_delay;
+    env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
+  endtask
+
+  virtual task body();
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 1024;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+
+    // Zones 4 to 11 share their loop gains, as do 12 to 15, so these pairs
+    // do not depend on which zone sets the gains once the zone is written.
+    run_change(4, 11, 12);
+    run_change(11, 4, 12);
+    run_change(11, 4, 11);
+    run_change(12, Zones - 1, 12);
+    run_live_write(8, 2);
+
+    // the slowest and the fastest zone, whose gains differ
+    run_change(0, Zones - 1, 12);
+    run_change(Zones - 1, 0, 12);
+    run_change(Zones - 1, 0, 11);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Zone changes between the slowest and the fastest zone
+// =============================================================================
+class nrc_test_zone_extremes extends nrc_acq_test;
+
+  task sector_in(int z, string what, int expect_held);
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    env.wait_quiet();
+    if (z != zone) select_loop_zone(z);
+    plan = random_sector(random_offset(0.004), sector_bits);
+    read_sector(plan, what, expect_held, load);
+    check_delay(delay_of(z), what);
+  endtask
+
+  // A change of zone clears the frequency flag, so the first sector after it
+  // loads the zone step and measures the offset.
+  virtual task body();
+    int top = Zones - 1;
+    setup_loops();
+    sector_bits = 1024;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    select_loop_zone(0);
+
+    sector_in(0, "zone 0", 0);
+    sector_in(top, "zone 0 to 15", 0);
+    sector_in(0, "zone 15 to 0", 0);
+    sector_in(0, "zone 0 again", -1);
+
+    // several changes with no sector between them
+    env.wait_quiet();
+    select_loop_zone(top);
+    select_loop_zone(0);
+    select_loop_zone(top);
+    sector_in(top, "zone 0 to 15 to 0 to 15", 0);
+    env.wait_quiet();
+    select_loop_zone(0);
+    select_loop_zone(top);
+    select_loop_zone(0);
+    sector_in(0, "zone 15 to 0 to 15 to 0", 0);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Read gate dropped while the delay line still holds the attempt
+// =============================================================================
+class nrc_test_gate_drop_line extends nrc_acq_test;
+
+  int unsigned long_preamble = 320;
+  int          drop_words = 2;
+
+  // The gate falls drop words after its rise and rises again drop_words
+  // later on the same preamble, which is long enough for the retry to find
+  // its mark. The retry start sees the gate low for fewer than 12 words, so
+  // it keeps the delay in use.
+  task drop_case(int z, longint drop, string what);
+    nrc_sector_plan   cut;
+    nrc_sector_plan   retry;
+    nrc_sector_writer writer = new();
+    longint           first;
+    real              finish;
+    int               state;
+
+    writer.preamble_bits = long_preamble;
+    writer.sync_pattern  = sync_pattern;
+    writer.sync_length   = sync_length;
+    writer.pad_bits      = pad_bits;
+    writer.precoder      = postcoder;
+    writer.write_random(sector_bits);
+    env.wait_quiet();
+    select_loop_zone(z);
+    cut = loop_plan(ExpectReadEarly, random_offset(0.004), gate_placement());
+    retry = loop_plan(ExpectGood, cut.frequency_offset, cut.gate_offset);
+    retry.writer = writer;
+    retry.data = writer.data;
+
+    first = fresh_medium();
+    cut.gate_rise = first + lead_words;
+    cut.gate_end = cut.gate_rise + drop;
+    cut.start_time = 8.0 * cut.gate_rise - cut.gate_offset * cut.samples_per_bit;
+    retry.gate_rise = cut.gate_end + drop_words;
+    retry.start_time = cut.start_time;
+    env.source.channel.amplitude = eq_case.amplitude;
+    place_bits(retry, writer.nrz, cut.start_time);
+    finish = cut.start_time + (writer.nrz.size() + 2) * cut.samples_per_bit;
+    retry.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(drop, 1'b1, 1'b1);
+    env.source.add(drop_words, 1'b1);
+    env.source.add(retry.gate_end - retry.gate_rise, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(cut);
+    plans.push_back(retry);
+
+    wait_for_word(cut.gate_end);
+    state = env.model.state();
+    finish_plans();
+    expect_empty(plans.size() - 2, env.scoreboard.packets[$-1], CauseReadEarly);
+    begin
+      nrc_load_t load;
+      check_sector(retry, {what, ", retry"}, 0, load);
+    end
+    check_delay(delay_of(z), what);
+    $display("gate_drop_line: %s, gate fell %0d words after the rise in state %0d", what, drop,
+             state);
+  endtask
+
+  virtual task body();
+    int z = Zones - 1;
+    int window_words = zone_setup[z].win32 ? 4 : 2;
+    int found = window_words * int'(zone_setup[z].win_count);
+
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 1024;
+    window_high = 400;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+
+    // A zone-0 sector ahead of a drop leaves no delay, so that the attempt
+    // in the top zone grows it. The drops fall in Search and between the find
+    // and the slot of the load.
+    zone0_sector();
+    drop_case(z, window_words + 1, $sformatf("zone %0d, delay grown, drop in Search", z));
+    zone0_sector();
+    drop_case(z, found + 4, $sformatf("zone %0d, delay grown, drop before the load", z));
+    drop_case(z, found + 4, $sformatf("zone %0d, delay kept, drop before the load", z));
+  endtask
+
+  task zone0_sector();
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    env.wait_quiet();
+    select_loop_zone(0);
+    plan = random_sector(random_offset(0.004), sector_bits);
+    read_sector(plan, "zone 0 ahead of a drop", 0, load);
+    check_delay(delay_of(0), "zone 0 ahead of a drop");
+  endtask
+
+endclass
+
+// =============================================================================
+// Split sectors in the top zones
+// =============================================================================
+class nrc_test_split_top extends nrc_acq_test;
+
+  task run_split(int z);
+    nrc_sector_plan plan;
+    nrc_load_t      found  [$];
+    nrc_packet      packet;
+    real            worst_first;
+    real            worst_second;
+    int             beats;
+    string          what;
+
+    what = $sformatf("zone %0d", z);
+    env.wait_quiet();
+    sector_bits = nrc_random::range(1024, 2048);
+    split_bits  = nrc_random::range(64, sector_bits - 64);
+    program_sync();
+    select_loop_zone(z);
+
+    plan = loop_plan(ExpectGood, random_offset(0.004), gate_placement());
+    plan.resync_offset = gate_placement();
+    plan.writer = new_writer(split_bits);
+    plan.resync = new_writer(sector_bits - split_bits);
+    if (plan.resync.preamble_bits < 128) fail_test("resync preamble shorter than 128 bits");
+    schedule_split(plan, nrc_random::range(24, 64));
+    finish_plans();
+
+    loads_of(plan, found);
+    if (found.size() != 2) fail_test($sformatf("%s: %0d loads", what, found.size()));
+    if (found[0].held || !found[1].held)
+      fail_test($sformatf("%s: loads held %0d and %0d", what, found[0].held, found[1].held));
+    if (found[0].word >= plan.servo_rise || found[1].word < plan.servo_fall)
+      fail_test($sformatf("%s: loads at words %0d and %0d", what, found[0].word, found[1].word));
+    worst_first  = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
+    worst_second = check_no_slip(plan, found[1], plan.gate_end, plan.resync.nrz.size(), what);
+
+    // the second part starts a new beat
+    packet = env.scoreboard.packets[$];
+    beats = (split_bits + 7) / 8 + (sector_bits - split_bits + 7) / 8;
+    if (packet.beats != beats)
+      fail_test($sformatf("%s: %0d beats, expected %0d", what, packet.beats, beats));
+    check_loop_registers(what);
+    $display("split_top: %s, %0d + %0d bits, wedge %0d words, resync load at preamble bit %.1f",
+             what, split_bits, sector_bits - split_bits, plan.servo_fall - plan.servo_rise,
+             load_position(plan, found[1]));
+    $display("split_top: %s, worst phase %.3f and %.3f bit", what, worst_first, worst_second);
+    env.model.word_log.delete();
+  endtask
+
+  virtual task body();
+    setup_loops();
+    preset_on_read = 1'b1;
+    env.scoreboard.check_latency = 1'b1;
+    env.scoreboard.latency_exempt_beat = -1;
+    for (int z = 11; z < Zones; z++) run_split(z);
+    run_split(Zones - 1);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Split sectors ended inside the wedge
+// =============================================================================
+class nrc_test_split_edges extends nrc_acq_test;
+
+  // The first part, then a wedge in which the read gate falls cut words in.
+  // With servo_to_end the servo gate falls with the read gate, else it stays
+  // high for the rest of the wedge.
+  task run_cut(int z, int unsigned first_bits, longint wedge_words, longint cut,
+               bit servo_to_end, string what);
+    nrc_sector_plan plan;
+    nrc_packet      packet;
+    longint         first;
+    real            part_end;
+    bit             wedge_nrz   [$];
+    int             beats;
+
+    env.wait_quiet();
+    sector_bits = first_bits + 512;
+    split_bits  = first_bits;
+    program_sync();
+    select_loop_zone(z);
+    plan = loop_plan(ExpectReadEarly, random_offset(0.004), gate_placement());
+    plan.writer = new_writer(split_bits);
+    plan.data = plan.writer.data;
+
+    first = fresh_medium();
+    plan.gate_rise = first + lead_words;
+    plan.start_time = 8.0 * plan.gate_rise - plan.gate_offset * plan.samples_per_bit;
+    env.source.channel.amplitude = eq_case.amplitude;
+    place_bits(plan, plan.writer.nrz, plan.start_time);
+    part_end = plan.start_time + (plan.writer.nrz.size() + 2) * plan.samples_per_bit;
+    plan.servo_rise = longint'($ceil(part_end / 8.0)) + 1;
+    plan.servo_fall = plan.servo_rise + wedge_words;
+    plan.gate_end = servo_to_end ? plan.servo_fall : plan.servo_rise + cut;
+    repeat (int'(8.0 * wedge_words / plan.samples_per_bit)) wedge_nrz.push_back(1'($urandom));
+    env.source.channel.place(wedge_nrz, 8.0 * plan.servo_rise);
+    medium_free = plan.servo_fall + 16;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(plan.servo_rise - plan.gate_rise, 1'b1, 1'b1);
+    env.source.add(plan.gate_end - plan.servo_rise, 1'b1, 1'b1, 1'b1);
+    env.source.add(plan.servo_fall - plan.gate_end, 1'b1, 1'b0, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(plan);
+    finish_plans();
+
+    // the first part whole, then one empty closing beat
+    packet = env.scoreboard.packets[$];
+    beats = (split_bits + 7) / 8 + 1;
+    if (packet.data.size() != split_bits || packet.beats != beats || packet.last_keep != 8'h00)
+      fail_test($sformatf("%s: %0d bits in %0d beats, TKEEP %02x, expected %0d bits in %0d beats",
+                          what, packet.data.size(), packet.beats, packet.last_keep, split_bits,
+                          beats));
+    check_loop_registers(what);
+    $display("split_edges: %s, %0d bits then READ_EARLY in %0d beats", what, split_bits,
+             packet.beats);
+    env.model.word_log.delete();
+  endtask
+
+  virtual task body();
+    setup_loops();
+    preset_on_read = 1'b1;
+    env.scoreboard.check_latency = 1'b1;
+    run_cut(3, 512, 48, 20, 1'b0, "zone 3, read gate falls in the wedge");
+    run_cut(3, 301, 40, 40, 1'b1, "zone 3, servo gate high until the read gate falls");
+    run_cut(Zones - 1, 517, 48, 9, 1'b0, "zone 15, read gate falls in the wedge");
+    run_cut(Zones - 1, 640, 32, 32, 1'b1, "zone 15, servo gate high until the read gate falls");
+
+    // a whole sector afterwards
+    begin
+      nrc_sector_plan plan;
+      nrc_load_t      load;
+      env.wait_quiet();
+      split_bits = 0;
+      sector_bits = 1024;
+      program_sync();
+      plan = random_sector(random_offset(0.004), sector_bits);
+      read_sector(plan, "whole sector after the cuts", 0, load);
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Sync miss ended by a read-gate fall just after the window
+// =============================================================================
+class nrc_test_sync_miss_late_fall extends nrc_edge_test;
+
+  localparam int Zone = 3;
+
+  // The window lies in the preamble, whose postcoded bits are all ones, so
+  // no mark can be found. The gate falls delta bits after B + HI + L, which
+  // the framer learns before it has judged the window when delta is small.
+  virtual task body();
+    int deltas[$];
+    int misses = 0;
+    int early = 0;
+
+    load_case("eq_pr4_d20.txt");
+    env.scoreboard.check_latency = 1'b1;
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 512;
+    window_low = 8;
+    program_datapath();
+
+    // no delay, so that bit indices follow the words at the port
+    zone_setup[Zone].delay = 0;
+    env.reg_write(nrc_off_zone_cfg(Zone), zone_cfg_word(Zone));
+    program_zone(Zone);
+    start_monitor();
+    void'(good_sector());
+    finish_plans();
+
+    for (int d = -3; d <= 40; d++) deltas.push_back(d);
+    deltas.push_back(56);
+    deltas.push_back(72);
+    foreach (deltas[i]) begin
+      int           delta = deltas[i];
+      nrc_expect_e  kind = (delta < 0) ? ExpectReadEarly : ExpectSyncMiss;
+      nrc_nco_track from_start = new();
+      nrc_nco_track track;
+      nrc_edge_plan plan;
+      longint       rise;
+      int           length = 0;
+      longint       span;
+
+      // gate length that leaves room for the window before the fall
+      from_start.load(zone_step(Zone), phase_preset);
+      do begin
+        from_start.advance();
+        length++;
+      end while (from_start.bits < longint'(delta) + sync_length + window_low + 2);
+      span = from_start.bits;
+      window_high = int'(span) - delta - int'(sync_length);
+      if (window_high < window_low) fail_test($sformatf("delta %0d: window too short", delta));
+
+      env.wait_quiet();
+      program_sync();
+      rise = earliest_rise();
+      track = track_to(rise);
+      plan = edge_plan(kind, sector_bits, pad_bits);
+      if (span + 2 >= plan.mark_offset + sync_length)
+        fail_test($sformatf("delta %0d: the gate reaches the mark", delta));
+      plan.start_index = track.bits;
+      plan.data_index = -1;
+      plan.end_index = track.bits + span;
+      plan.sector_bits = sector_bits;
+      place_single(plan, track.word, track.word + length);
+      finish_plans();
+      check_indices(plans.size() - 1, plan);
+      expect_empty(plans.size() - 1, env.scoreboard.packets[$], (delta < 0) ? CauseReadEarly :
+                   CauseSyncMiss);
+      if (delta < 0) early++;
+      else misses++;
+    end
+    $display("sync_miss_late_fall: zone %0d, %0d falls after the window gave SYNC_MISS, %0d before it READ_EARLY",
+             Zone, misses, early);
+  endtask
+
+endclass
+
+// =============================================================================
+// Selection
+// =============================================================================
+function automatic nrc_test_base create_acq_test(string name);
+  nrc_test_gate_sweep          gate_sweep;
+  nrc_test_two_sectors_offset  two_sectors_offset;
+  nrc_test_delay_change        delay_change;
+  nrc_test_zone_extremes       zone_extremes;
+  nrc_test_gate_drop_line      gate_drop_line;
+  nrc_test_split_top           split_top;
+  nrc_test_split_edges         split_edges;
+  nrc_test_sync_miss_late_fall sync_miss_late_fall;
+  nrc_test_load_survey         load_survey;
+  case (name)
+    "gate_sweep": begin
+      gate_sweep = new();
+      return gate_sweep;
+    end
+    "two_sectors_offset": begin
+      two_sectors_offset = new();
+      return two_sectors_offset;
+    end
+    "delay_change": begin
+      delay_change = new();
+      return delay_change;
+    end
+    "zone_extremes": begin
+      zone_extremes = new();
+      return zone_extremes;
+    end
+    "gate_drop_line": begin
+      gate_drop_line = new();
+      return gate_drop_line;
+    end
+    "split_top": begin
+      split_top = new();
+      return split_top;
+    end
+    "split_edges": begin
+      split_edges = new();
+      return split_edges;
+    end
+    "sync_miss_late_fall": begin
+      sync_miss_late_fall = new();
+      return sync_miss_late_fall;
+    end
+    "load_survey": begin
+      load_survey = new();
+      return load_survey;
+    end
+    default: return null;
+  endcase
+endfunction
