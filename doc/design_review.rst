@@ -36,8 +36,8 @@ are already in the specification.
      - Acquisition machine and framer joined by an in-order event queue. The
        front returns to Idle at the gate fall and starts on a level-armed
        gate.
-     - ``back_to_back`` and ``end_alignment_train`` in preset mode;
-       the same with acquisition *not yet built*
+     - ``back_to_back`` and ``end_alignment_train`` in preset mode,
+       ``delay_change`` with acquisition at the 12-word gap
    * - 2
      - The sync window was counted at the interpolator but judged 36 words
        later, so a good mark early in a short window was missed and a long
@@ -89,7 +89,7 @@ are already in the specification.
      - High
      - Correlator on DC-free front-end samples, edges counted in the
        specification, load before preamble bit 120.
-     - ``gate_sweep`` (failing, known issue)
+     - ``gate_sweep``, ``load_survey`` (failing, known issues)
    * - 9
      - The loop gain per word changes by 7.45 across the zones, so fixed gains
        overshoot at the bottom or go unstable at the top.
@@ -139,14 +139,15 @@ are already in the specification.
      - High
      - Window length and count are zone fields, and the specification sets
        the load deadline per zone.
-     - ``gate_sweep`` (failing, known issue)
+     - ``gate_sweep``, ``load_survey`` (failing, known issues)
    * - R3
      - The 64-bit resync preamble of a split sector is shorter than the phase
        load pipeline at rates above about 2 Gb/s.
      - High
      - The resync field is 128 bits by default and its load deadline is
        budgeted per zone.
-     - ``split_sector`` (zones up to 10 so far)
+     - ``split_sector`` (zones up to 10), ``split_top`` (zones 11 to 15,
+       failing, known issue)
    * - R4
      - A restart after an attempt aborted in Search trusts a frequency that
        was never measured, and retries after a loss of lock start from a
@@ -154,7 +155,7 @@ are already in the specification.
      - High
      - A frequency-valid flag, set only when a sector completes in lock.
        Without it a start loads the preset and measures the slope.
-     - ``gate_drop_acquire`` (failing, known issue)
+     - ``gate_drop_acquire``, ``gate_drop_line`` (failing, known issues)
    * - R5
      - With only the main tap fixed, the equalizer and the timing loop can
        drift together, because LMS can absorb a phase shift that the

@@ -56,7 +56,9 @@ are designed by ``dv/scripts/eq_taps.py`` and kept in ``dv/tests/cases``.
 
 Register writes in the top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
-completes. Random initial state of non-reset flops is exercised by running
+completes. The exception is a field that the block latches at the next start
+(``CTRL.ZONE`` and the DELAY field of a zone), which ``delay_change`` writes
+during a sector. Random initial state of non-reset flops is exercised by running
 tests with ``+verilator+rand+reset+2``.
 
 Test plan
@@ -113,13 +115,36 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Read gate dropped and raised in acquisition
      - ``tb_top gate_drop_acquire`` (failing, known issue)
    * - Split sectors with the wedge at random data positions
-     - ``tb_top split_sector``
-   * - Two sectors at +0.4 % and -0.4 %, a wedge between sectors
+     - ``tb_top split_sector`` (zones up to 10), ``tb_top split_top``
+       (zones 11 to 15, 128-bit resync preamble, latency on every bit;
+       failing, known issue)
+   * - Split sector ended in the wedge by a read-gate fall, or by a servo
+       gate high until the read gate falls
+     - ``tb_top split_edges`` (failing, known issue)
+   * - Sync miss ended by a read-gate fall just after the whole window
+     - ``tb_top sync_miss_late_fall``
+   * - Held frequency at a load: sectors at +0.4 % and -0.4 % (both orders)
+       with a wedge between them replace it, sectors at +0.1 % and +0.12 %
+       keep it, in zones 0 and 15
      - ``tb_top two_sectors_offset`` (failing, known issue)
+   * - Delay line: back-to-back sectors across zones of different DELAY at
+       the 12-word gap in both directions and one word short, DELAY written
+       during a sector
+     - ``tb_top delay_change`` (failing, known issue)
+   * - Zone changes between zones 0 and 15 in both directions, then a sector
+     - ``tb_top zone_extremes`` (failing, known issue)
+   * - Read gate dropped and raised while the delay line still holds the
+       attempt, in Search and between the find and the load
+     - ``tb_top gate_drop_line`` (failing, known issue)
    * - Missing preamble, loss of lock
      - ``tb_top no_preamble`` (failing, known issue), ``tb_top loss_of_lock``
-   * - Read-gate rise swept at the top rate, load before preamble bit 120
+   * - Read-gate rise swept from 0 to 8 bits after the preamble start in
+       zones 15 and 8, load before preamble bit 120 at the top rate
      - ``tb_top gate_sweep`` (failing, known issue)
+   * - Load position at the earliest and latest gate, and worst latency, in
+       every zone
+     - ``tb_top load_survey`` (prints ``load_survey`` lines; failing, known
+       issue)
    * - Loop response in the top and bottom zones against the model
      - ``tb_top loop_response``
    * - Acquisition statistics at the top and bottom rates
@@ -157,7 +182,13 @@ The outcome of the last full run is given in the following table.
      - 3 (rows 7, 22 and 32): row 7 reads an array out of range, which
        Verilator wraps, row 22 changes a reset value that the first beat
        after a reset always overwrites, and row 32 needs a sync miss ended by
-       a read-gate fall after the whole window, which no test makes yet
+       a read-gate fall after the whole window
+
+Row 32 is now run with ``tb_top sync_miss_late_fall``, which kills it when
+run alone. Row 22 cannot be killed through the ports or
+registers. Whether a packet has delivered a beat shows only in the SOP of an
+overflow end beat, and the first beat after a reset always enters an empty
+buffer, so that value is written before any packet can overflow.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
 rewritten, and rows 31 to 36 were drawn in their place.
