@@ -65,6 +65,21 @@ class nrc_acq_test extends nrc_loop_test;
     return found[0];
   endfunction
 
+  // Load word when every window from the first one hits: the windows start
+  // at the word after the start word, and the result is applied in slot
+  // w_e + 12, which holds word w_e + 12 - D.
+  function longint clean_load_word(nrc_sector_plan plan, int z);
+    int window = zone_setup[z].win32 ? 32 : 16;
+    int count = (zone_setup[z].win_count < 2) ? 2 : int'(zone_setup[z].win_count);
+    return plan.gate_rise + window * count / 8 + 12 - delay_of(z);
+  endfunction
+
+  function void check_load_word(nrc_sector_plan plan, nrc_load_t load, int z, string what);
+    longint expected = clean_load_word(plan, z);
+    if (load.word != expected)
+      fail_test($sformatf("%s: load word %0d, expected %0d", what, load.word, expected));
+  endfunction
+
   function real load_position(nrc_sector_plan plan, nrc_load_t load);
     real load_bit;
     real phase_error;
@@ -193,6 +208,7 @@ class nrc_test_gate_sweep extends nrc_acq_test;
       what = $sformatf("zone %0d, gate %.2f bits, %.3f %%", z, offset,
                        100.0 * plan.frequency_offset);
       read_sector(plan, what, 0, load);
+      check_load_word(plan, load, z, what);
       load_bit = load_position(plan, load);
       $display("gate_sweep: zone %0d, gate %5.2f bits, load at preamble bit %6.1f", z, offset,
                load_bit);
@@ -249,6 +265,7 @@ class nrc_test_load_survey extends nrc_acq_test;
         plan = loop_plan(ExpectGood, random_offset(0.004), placements[i]);
         plan.writer = new_writer(sector_bits);
         read_sector(plan, what, 0, load);
+        check_load_word(plan, load, z, what);
         loaded[i] = load_position(plan, load);
       end
       $display("load_survey: zone %2d WIN_COUNT %0d DELAY %2d load at preamble bit %6.1f (gate 8) %6.1f (gate 0) latency %0d words",
