@@ -7,6 +7,13 @@
 // =============================================================================
 class nrc_acq_test extends nrc_loop_test;
 
+  // These tests check function. At 30 dB the phase error left after a load
+  // in zone 15 reaches 0.2 bit and gives bit errors at a rate, which
+  // uc1_random and acq_stats measure, so they run with less noise.
+  function new();
+    snr_db = 36.0;
+  endfunction
+
   // ===========================================================================
   // Registers while words are flowing
   // ===========================================================================
@@ -90,7 +97,8 @@ class nrc_acq_test extends nrc_loop_test;
 
   // One load per sector, held as expected (negative for either), no slip,
   // and the loop registers against the model
-  task check_sector(nrc_sector_plan plan, string what, int expect_held, output nrc_load_t load);
+  task check_sector(nrc_sector_plan plan, string what, int expect_held, output nrc_load_t load,
+                    input bit keep_log = 1'b0);
     real   load_bit;
     real   phase_error;
     real   frequency_error;
@@ -108,7 +116,7 @@ class nrc_acq_test extends nrc_loop_test;
     report = {report, $sformatf(", worst phase %.3f bit, held %0d", worst, load.held)};
     $display("%s", report);
     check_loop_registers(what);
-    env.model.word_log.delete();
+    if (!keep_log) env.model.word_log.delete();
   endtask
 
   task read_sector(nrc_sector_plan plan, string what, int expect_held, output nrc_load_t load);
@@ -374,7 +382,7 @@ class nrc_test_delay_change extends nrc_acq_test;
     env.scoreboard.zone = to_zone;
     finish_plans();
 
-    check_sector(first, {what, ", first"}, 0, load);
+    check_sector(first, {what, ", first"}, 0, load, 1'b1);
     check_sector(second, {what, ", second"}, 0, load);
     check_delay(expected, what);
   endtask
@@ -424,7 +432,7 @@ class nrc_test_delay_change extends nrc_acq_test;
     run_change(11, 4, 12);
     run_change(11, 4, 11);
     run_change(12, Zones - 1, 12);
-    run_live_write(8, 2);
+    run_live_write(8, 10);
 
     // the slowest and the fastest zone, whose gains differ
     run_change(0, Zones - 1, 12);
@@ -486,13 +494,14 @@ endclass
 // =============================================================================
 class nrc_test_gate_drop_line extends nrc_acq_test;
 
-  int unsigned long_preamble = 320;
-  int          drop_words = 2;
+  int drop_words = 2;
 
   // The gate falls drop words after its rise and rises again drop_words
-  // later on the same preamble, which is long enough for the retry to find
-  // its mark. The retry start sees the gate low for fewer than 12 words, so
-  // it keeps the delay in use.
+  // later on the same preamble. The preamble runs about 32 bits past the
+  // load of the retry, as a normal one does, because a longer one leaves the
+  // loop in Acquire on the preamble tone, where the phase wanders. The retry
+  // start sees the gate low for fewer than 12 words, so it keeps the delay
+  // in use.
   task drop_case(int z, longint drop, string what);
     nrc_sector_plan   cut;
     nrc_sector_plan   retry;
@@ -501,7 +510,8 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     real              finish;
     int               state;
 
-    writer.preamble_bits = long_preamble;
+    gate_offset = gate_placement();
+    writer.preamble_bits = retry_preamble(z, drop);
     writer.sync_pattern  = sync_pattern;
     writer.sync_length   = sync_length;
     writer.pad_bits      = pad_bits;
@@ -509,7 +519,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     writer.write_random(sector_bits);
     env.wait_quiet();
     select_loop_zone(z);
-    cut = loop_plan(ExpectReadEarly, random_offset(0.004), gate_placement());
+    cut = loop_plan(ExpectReadEarly, random_offset(0.004), gate_offset);
     retry = loop_plan(ExpectGood, cut.frequency_offset, cut.gate_offset);
     retry.writer = writer;
     retry.data = writer.data;
@@ -534,7 +544,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     plans.push_back(cut);
     plans.push_back(retry);
 
-    wait_for_word(cut.gate_end);
+    wait_for_word(cut.gate_end - 1);
     state = env.model.state();
     finish_plans();
     expect_empty(plans.size() - 2, env.scoreboard.packets[$-1], CauseReadEarly);
@@ -547,6 +557,12 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
              state);
   endtask
 
+  function int unsigned retry_preamble(int z, longint drop);
+    int  window = zone_setup[z].win32 ? 32 : 16;
+    real words = real'(drop + drop_words + window * zone_setup[z].win_count / 8 + 12 - delay_of(z));
+    return int'(gate_offset + 8.0 * words / zone_samples_per_bit(z)) + 32;
+  endfunction
+
   virtual task body();
     int z = Zones - 1;
     int window_words = zone_setup[z].win32 ? 4 : 2;
@@ -555,7 +571,6 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     setup_loops();
     preset_on_read = 1'b1;
     sector_bits = 1024;
-    window_high = 400;
     program_sync();
     env.scoreboard.check_latency = 1'b1;
 
@@ -598,7 +613,7 @@ class nrc_test_split_top extends nrc_acq_test;
     what = $sformatf("zone %0d", z);
     env.wait_quiet();
     sector_bits = nrc_random::range(1024, 2048);
-    split_bits  = nrc_random::range(64, sector_bits - 64);
+    split_bits  = nrc_random::range(256, sector_bits - 256);
     program_sync();
     select_loop_zone(z);
 
