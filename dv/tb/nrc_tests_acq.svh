@@ -38,11 +38,11 @@ class nrc_acq_test extends nrc_loop_test;
   endtask
 
   static function int status_delay(logic [31:0] status);
-    return int'((status & StatusDelay) >> StatusDelayShift);
+    return int'((status >> nrc_status_delay_shift()) & 'hF);
   endfunction
 
   static function bit status_load_held(logic [31:0] status);
-    return (status & StatusLoadHeld) != 0;
+    return status[nrc_status_load_held_shift()];
   endfunction
 
   task check_delay(int expected, string what);
@@ -651,7 +651,6 @@ class nrc_test_split_top extends nrc_acq_test;
     setup_loops();
     preset_on_read = 1'b1;
     env.scoreboard.check_latency = 1'b1;
-    env.scoreboard.latency_exempt_beat = -1;
     for (int z = 11; z < Zones; z++) run_split(z);
     run_split(Zones - 1);
     report_latency();
