@@ -245,10 +245,6 @@ class nrc_test_base;
     return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
   endfunction
 
-  static function int unsigned reset_delay(int z);
-    return int'($floor(11.0 * real'(z) / 15.0 + 0.5));
-  endfunction
-
   // Register reset values, with the loop entries left at zero
   function void reset_zone_setup();
     foreach (zone_setup[z]) begin
