@@ -131,28 +131,29 @@ class nrc_test_base;
   // Acquisition settings per zone
   // ===========================================================================
   // Each row is {WIN32, WIN_COUNT, RES_COUNT, DELAY, acquisition KP, EP, KI,
-  // EI, tracking KP, EP, KI, EI}. The windows and delays are the register
-  // reset values. The gains were the best of a grid run on the reference
-  // model at 26 dB with offsets of 0 and +-0.4 %, and KI is at its cap (255
-  // with EI at 0) in every zone.
+  // EI, tracking KP, EP, KI, EI}. The delay puts the load near preamble bit
+  // 100 with the gate 8 bits into the preamble, and adds to a latency of 50
+  // to 58 words without it, which stays within 64. The gains were the best of
+  // a grid run on the reference model at 26 dB with offsets of 0 and +-0.4 %,
+  // and KI is at its cap (255 with EI at 0) in every zone.
   // verilog_format: off
   int unsigned zone_table[Zones][12] = '{
-    '{0, 6, 6,  0,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
     '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
     '{0, 6, 6,  2,   255, 0, 255, 0,   255, 0, 255, 0},
-    '{0, 6, 6,  3,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 6, 6,  4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 6, 6,  4,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 6, 6,  5,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  5,   255, 0, 255, 0,   255, 0, 255, 0},
     '{0, 6, 6,  6,   200, 0, 255, 0,   200, 0, 255, 0},
     '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
     '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
     '{0, 6, 6,  8,   200, 0, 255, 0,   200, 0, 255, 0},
-    '{0, 6, 6,  9,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 6, 6, 10,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 6, 6, 10,   160, 0, 255, 0,    80, 0, 255, 0},
-    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0}
+    '{0, 6, 6,  9,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  9,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 10,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 10,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 12,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 12,   160, 0, 255, 0,    80, 0, 255, 0}
   };
   // verilog_format: on
 

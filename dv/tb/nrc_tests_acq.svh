@@ -109,7 +109,7 @@ class nrc_acq_test extends nrc_loop_test;
     if (expect_held >= 0 && load.held != expect_held)
       fail_test($sformatf("%s: LOAD_HELD %0d, expected %0d", what, load.held, expect_held));
     load_errors(plan, load, load_bit, phase_error, frequency_error);
-    worst  = check_no_slip(plan, load, plan.gate_end, plan.writer.nrz.size(), what);
+    worst  = check_no_slip(plan, load, plan.gate_end - 1, plan.writer.nrz.size(), what);
     report = $sformatf("%s: load word %0d at preamble bit %.1f", what, load.word, load_bit);
     report = {report, $sformatf(", phase error %.3f bit", phase_error)};
     report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
@@ -388,11 +388,12 @@ class nrc_test_delay_change extends nrc_acq_test;
   endtask
 
   // A DELAY write during a sector applies from the next start.
-  task run_live_write(int z, int unsigned new_delay);
+  task run_live_write(int z);
     nrc_sector_plan        plan;
     nrc_load_t             load;
     logic           [31:0] status;
     int unsigned           old_delay = zone_setup[z].delay;
+    int unsigned           new_delay = (old_delay < 12) ? 12 : old_delay - 3;
     string                 what;
 
     what = $sformatf("zone %0d, DELAY %0d written during a sector", z, new_delay);
@@ -432,7 +433,7 @@ class nrc_test_delay_change extends nrc_acq_test;
     run_change(11, 4, 12);
     run_change(11, 4, 11);
     run_change(12, Zones - 1, 12);
-    run_live_write(8, 10);
+    run_live_write(8);
 
     // the slowest and the fastest zone, whose gains differ
     run_change(0, Zones - 1, 12);
@@ -574,8 +575,8 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     program_sync();
     env.scoreboard.check_latency = 1'b1;
 
-    // A zone-0 sector ahead of a drop leaves no delay, so that the attempt
-    // in the top zone grows it. The drops fall in Search and between the find
+    // A zone-0 sector ahead of a drop leaves a short delay, so that the
+    // attempt in the top zone grows it. The drops fall in Search and between the find
     // and the slot of the load.
     zone0_sector();
     drop_case(z, window_words + 1, $sformatf("zone %0d, delay grown, drop in Search", z));
