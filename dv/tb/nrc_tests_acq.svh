@@ -765,10 +765,7 @@ class nrc_test_sync_miss_late_fall extends nrc_edge_test;
     window_low = 8;
     program_datapath();
 
-    // no delay, so that bit indices follow the words at the port
-    zone_setup[Zone].delay = 0;
-    env.reg_write(nrc_off_zone_cfg(Zone), zone_cfg_word(Zone));
-    program_zone(Zone);
+    program_undelayed_zone(Zone);
     start_monitor();
     void'(good_sector());
     finish_plans();
