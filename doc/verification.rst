@@ -58,7 +58,12 @@ Register writes in the top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
 completes. The exception is a field that the block latches at the next start
 (``CTRL.ZONE`` and the DELAY field of a zone), which ``delay_change`` writes
-during a sector. Random initial state of non-reset flops is exercised by running
+during a sector.
+
+The acquisition tests in ``dv/tb/nrc_tests_acq.svh`` check function and run
+at 36 dB. At 30 dB the phase error that a load leaves in zone 15 reaches 0.2
+bit and gives bit errors at a rate, which ``uc1_random`` and ``acq_stats``
+measure. Random initial state of non-reset flops is exercised by running
 tests with ``+verilator+rand+reset+2``.
 
 Test plan
