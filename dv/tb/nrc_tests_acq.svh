@@ -26,7 +26,8 @@ class nrc_acq_test extends nrc_loop_test;
     env.apb.write(12'(addr), data, err);
     if (err) fail_test($sformatf("write of 0x%08x to 0x%03x returned PSLVERR", data, addr));
     env.model.reg_write(addr, data);
-    if ((addr & 'hFFC) == nrc_off_ctrl()) env.note_zone(int'((data >> nrc_ctrl_zone_shift()) & 'hF));
+    if ((addr & 'hFFC) == nrc_off_ctrl())
+      env.note_zone(int'((data >> nrc_ctrl_zone_shift()) & 'hF));
   endtask
 
   task wait_for_word(longint target);
@@ -47,10 +48,12 @@ class nrc_acq_test extends nrc_loop_test;
 
   task check_delay(int expected, string what);
     logic [31:0] status;
+    int          delay;
     read_status(status);
-    $display("%s: STATUS.DELAY %0d", what, status_delay(status));
-    if (status_delay(status) != expected)
-      fail_test($sformatf("%s: STATUS.DELAY %0d, expected %0d", what, status_delay(status), expected));
+    delay = status_delay(status);
+    $display("%s: STATUS.DELAY %0d", what, delay);
+    if (delay != expected)
+      fail_test($sformatf("%s: STATUS.DELAY %0d, expected %0d", what, delay, expected));
   endtask
 
   function int delay_of(int z);
@@ -213,8 +216,8 @@ class nrc_test_gate_sweep extends nrc_acq_test;
       env.wait_quiet();
       plan = loop_plan(ExpectGood, random_offset(0.004), offset);
       plan.writer = new_writer(sector_bits);
-      what = $sformatf("zone %0d, gate %.2f bits, %.3f %%", z, offset,
-                       100.0 * plan.frequency_offset);
+      what =
+          $sformatf("zone %0d, gate %.2f bits, %.3f %%", z, offset, 100.0 * plan.frequency_offset);
       read_sector(plan, what, 0, load);
       check_load_word(plan, load, z, what);
       load_bit = load_position(plan, load);
@@ -262,7 +265,8 @@ class nrc_test_load_survey extends nrc_acq_test;
     program_sync();
     env.scoreboard.check_latency = 1'b1;
     for (int z = 0; z < Zones; z++) begin
-      real loaded[2];
+      real   loaded[2];
+      string line;
       env.wait_quiet();
       select_loop_zone(z);
       foreach (placements[i]) begin
@@ -276,9 +280,16 @@ class nrc_test_load_survey extends nrc_acq_test;
         check_load_word(plan, load, z, what);
         loaded[i] = load_position(plan, load);
       end
-      $display("load_survey: zone %2d WIN_COUNT %0d DELAY %2d load at preamble bit %6.1f (gate 8) %6.1f (gate 0) latency %0d words",
-               z, zone_setup[z].win_count, zone_setup[z].delay, loaded[0], loaded[1],
-               env.scoreboard.latency_max[z]);
+      line = $sformatf(
+          "load_survey: zone %2d WIN_COUNT %0d DELAY %2d",
+          z,
+          zone_setup[z].win_count,
+          zone_setup[z].delay
+      );
+      line = {line, $sformatf(" load at preamble bit %6.1f (gate 8)", loaded[0])};
+      line = {line, $sformatf(" %6.1f (gate 0)", loaded[1])};
+      line = {line, $sformatf(" latency %0d words", env.scoreboard.latency_max[z])};
+      $display("%s", line);
       if (loaded[0] >= latest_load)
         fail_test($sformatf("zone %0d: load at preamble bit %.1f", z, loaded[0]));
     end
@@ -303,8 +314,8 @@ class nrc_test_two_sectors_offset extends nrc_acq_test;
     logic           [31:0] status;
     string                 what;
 
-    what = $sformatf("zone %0d, %.2f %% then %.2f %%", z, 100.0 * first_offset,
-                     100.0 * second_offset);
+    what =
+        $sformatf("zone %0d, %.2f %% then %.2f %%", z, 100.0 * first_offset, 100.0 * second_offset);
     env.wait_quiet();
     preset_on_read = 1'b1;
     select_loop_zone(z);
@@ -369,7 +380,7 @@ class nrc_test_delay_change extends nrc_acq_test;
     // one loss-of-lock threshold serves both sectors, the looser one
     if (lock_threshold(to_zone) > lock_threshold(from_zone))
       env.reg_write(nrc_off_lock_thresh(), lock_threshold(to_zone));
-    first = random_sector(random_offset(0.004), sector_bits);
+    first  = random_sector(random_offset(0.004), sector_bits);
     second = plan_in_zone(to_zone, random_offset(0.004), sector_bits);
     schedule_pair(first, second, gap);
 
@@ -511,7 +522,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     real              finish;
     int               state;
 
-    gate_offset = gate_placement();
+    gate_offset          = gate_placement();
     writer.preamble_bits = retry_preamble(z, drop);
     writer.sync_pattern  = sync_pattern;
     writer.sync_length   = sync_length;
@@ -559,7 +570,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
   endtask
 
   function int unsigned retry_preamble(int z, longint drop);
-    int  window = zone_setup[z].win32 ? 32 : 16;
+    int window = zone_setup[z].win32 ? 32 : 16;
     real words = real'(drop + drop_words + window * zone_setup[z].win_count / 8 + 12 - delay_of(z));
     return int'(gate_offset + 8.0 * words / zone_samples_per_bit(z)) + 32;
   endfunction
@@ -604,7 +615,7 @@ class nrc_test_split_top extends nrc_acq_test;
 
   task run_split(int z);
     nrc_sector_plan plan;
-    nrc_load_t      found  [$];
+    nrc_load_t      found        [$];
     nrc_packet      packet;
     real            worst_first;
     real            worst_second;
@@ -632,7 +643,7 @@ class nrc_test_split_top extends nrc_acq_test;
       fail_test($sformatf("%s: loads held %0d and %0d", what, found[0].held, found[1].held));
     if (found[0].word >= plan.servo_rise || found[1].word < plan.servo_fall)
       fail_test($sformatf("%s: loads at words %0d and %0d", what, found[0].word, found[1].word));
-    worst_first  = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
+    worst_first = check_no_slip(plan, found[0], plan.servo_rise - 1, plan.writer.nrz.size(), what);
     worst_second = check_no_slip(plan, found[1], plan.gate_end, plan.resync.nrz.size(), what);
 
     // the second part starts a new beat
@@ -667,13 +678,13 @@ class nrc_test_split_edges extends nrc_acq_test;
   // The first part, then a wedge in which the read gate falls cut words in.
   // With servo_to_end the servo gate falls with the read gate, else it stays
   // high for the rest of the wedge.
-  task run_cut(int z, int unsigned first_bits, longint wedge_words, longint cut,
-               bit servo_to_end, string what);
+  task run_cut(int z, int unsigned first_bits, longint wedge_words, longint cut, bit servo_to_end,
+               string what);
     nrc_sector_plan plan;
     nrc_packet      packet;
     longint         first;
     real            part_end;
-    bit             wedge_nrz   [$];
+    bit             wedge_nrz[$];
     int             beats;
 
     env.wait_quiet();
@@ -708,11 +719,17 @@ class nrc_test_split_edges extends nrc_acq_test;
 
     // the first part whole, then one empty closing beat
     packet = env.scoreboard.packets[$];
-    beats = (split_bits + 7) / 8 + 1;
+    beats  = (split_bits + 7) / 8 + 1;
     if (packet.data.size() != split_bits || packet.beats != beats || packet.last_keep != 8'h00)
-      fail_test($sformatf("%s: %0d bits in %0d beats, TKEEP %02x, expected %0d bits in %0d beats",
-                          what, packet.data.size(), packet.beats, packet.last_keep, split_bits,
-                          beats));
+      fail_test($sformatf(
+                "%s: %0d bits in %0d beats, TKEEP %02x, expected %0d bits in %0d beats",
+                what,
+                packet.data.size(),
+                packet.beats,
+                packet.last_keep,
+                split_bits,
+                beats
+                ));
     check_loop_registers(what);
     $display("split_edges: %s, %0d bits then READ_EARLY in %0d beats", what, split_bits,
              packet.beats);
@@ -733,7 +750,7 @@ class nrc_test_split_edges extends nrc_acq_test;
       nrc_sector_plan plan;
       nrc_load_t      load;
       env.wait_quiet();
-      split_bits = 0;
+      split_bits  = 0;
       sector_bits = 1024;
       program_sync();
       plan = random_sector(random_offset(0.004), sector_bits);
@@ -795,25 +812,27 @@ class nrc_test_sync_miss_late_fall extends nrc_edge_test;
 
       env.wait_quiet();
       program_sync();
-      rise = earliest_rise();
+      rise  = earliest_rise();
       track = track_to(rise);
-      plan = edge_plan(kind, sector_bits, pad_bits);
+      plan  = edge_plan(kind, sector_bits, pad_bits);
       if (span + 2 >= plan.mark_offset + sync_length)
         fail_test($sformatf("delta %0d: the gate reaches the mark", delta));
       plan.start_index = track.bits;
-      plan.data_index = -1;
-      plan.end_index = track.bits + span;
+      plan.data_index  = -1;
+      plan.end_index   = track.bits + span;
       plan.sector_bits = sector_bits;
       place_single(plan, track.word, track.word + length);
       finish_plans();
       check_indices(plans.size() - 1, plan);
-      expect_empty(plans.size() - 1, env.scoreboard.packets[$], (delta < 0) ? CauseReadEarly :
-                   CauseSyncMiss);
+      expect_empty(plans.size() - 1, env.scoreboard.packets[$],
+                   (delta < 0) ? CauseReadEarly : CauseSyncMiss);
       if (delta < 0) early++;
       else misses++;
     end
-    $display("sync_miss_late_fall: zone %0d, %0d falls after the window gave SYNC_MISS, %0d before it READ_EARLY",
-             Zone, misses, early);
+    $display("sync_miss_late_fall: zone %0d, %0d falls after the window gave SYNC_MISS", Zone,
+             misses);
+    $display("sync_miss_late_fall: zone %0d, %0d falls before its end gave READ_EARLY", Zone,
+             early);
   endtask
 
 endclass
