@@ -78,14 +78,16 @@ class nrc_acq_test extends nrc_loop_test;
   // Load word when every window from the first one hits: the windows start
   // at the word after the start word, and the result is applied in slot
   // w_e + 12, which holds word w_e + 12 - D.
-  function longint clean_load_word(nrc_sector_plan plan, int z);
+  function longint clean_load_word(nrc_sector_plan plan, int z, int delay);
     int window = zone_setup[z].win32 ? 32 : 16;
     int count = (zone_setup[z].win_count < 2) ? 2 : int'(zone_setup[z].win_count);
-    return plan.gate_rise + window * count / 8 + 12 - delay_of(z);
+    return plan.gate_rise + window * count / 8 + 12 - delay;
   endfunction
 
-  function void check_load_word(nrc_sector_plan plan, nrc_load_t load, int z, string what);
-    longint expected = clean_load_word(plan, z);
+  // The delay in use is the zone's unless the caller knows better
+  function void check_load_word(nrc_sector_plan plan, nrc_load_t load, int z, string what,
+                                int delay = -1);
+    longint expected = clean_load_word(plan, z, (delay < 0) ? delay_of(z) : delay);
     if (load.word != expected)
       fail_test($sformatf("%s: load word %0d, expected %0d", what, load.word, expected));
   endfunction
@@ -394,7 +396,9 @@ class nrc_test_delay_change extends nrc_acq_test;
     finish_plans();
 
     check_sector(first, {what, ", first"}, 0, load, 1'b1);
+    check_load_word(first, load, from_zone, {what, ", first"});
     check_sector(second, {what, ", second"}, 0, load);
+    check_load_word(second, load, to_zone, {what, ", second"}, expected);
     check_delay(expected, what);
   endtask
 
@@ -563,6 +567,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     begin
       nrc_load_t load;
       check_sector(retry, {what, ", retry"}, 0, load);
+      check_load_word(retry, load, z, {what, ", retry"});
     end
     check_delay(delay_of(z), what);
     $display("gate_drop_line: %s, gate fell %0d words after the rise in state %0d", what, drop,
