@@ -130,32 +130,30 @@ class nrc_test_base;
   // ===========================================================================
   // Acquisition settings per zone
   // ===========================================================================
-  // Each row is {WIN32, WIN_COUNT, acquisition KP, EP, KI, EI, tracking KP,
-  // EP, KI, EI}. The windows were the best of a grid run on the reference
-  // model at 26 dB among those whose load still lands ahead of the mark when
-  // the gate rises 8 bits into the preamble. The gains are the output of
-  // dv/scripts/loop_gains.py for the PR4 taps at 26 dB. KI of the
-  // acquisition set is at its largest code (255 with EI 0) in every zone.
-  // Zone 2 takes three windows, because its load comes 12 - D_u = 11 words
-  // after the last window and four would put it past the mark.
+  // Each row is {WIN32, WIN_COUNT, RES_COUNT, DELAY, acquisition KP, EP, KI,
+  // EI, tracking KP, EP, KI, EI}. The delay puts the load near preamble bit
+  // 100 with the gate 8 bits into the preamble, and adds to a latency of 50
+  // to 58 words without it, which stays within 64. The gains were the best of
+  // a grid run on the reference model at 26 dB with offsets of 0 and +-0.4 %,
+  // and KI is at its cap (255 with EI at 0) in every zone.
   // verilog_format: off
-  int unsigned zone_table[Zones][10] = '{
-    '{1, 4,   253, 0, 255, 0,   253, 1, 224, 0},
-    '{1, 4,   255, 0, 255, 0,   170, 0, 217, 0},
-    '{1, 3,   255, 0, 255, 0,   255, 1, 255, 0},
-    '{1, 3,   244, 0, 255, 0,   163, 0, 255, 0},
-    '{1, 3,   255, 0, 255, 0,   204, 1, 254, 0},
-    '{1, 3,   255, 0, 255, 0,   255, 1, 239, 0},
-    '{1, 3,   242, 0, 255, 0,   242, 1, 243, 0},
-    '{0, 5,   218, 0, 255, 0,   174, 1, 255, 0},
-    '{0, 5,   196, 0, 255, 0,   131, 1, 255, 0},
-    '{0, 4,   173, 0, 255, 0,   138, 1, 217, 0},
-    '{0, 4,   158, 0, 255, 0,   253, 2, 199, 0},
-    '{0, 4,   140, 0, 255, 0,   224, 2, 176, 0},
-    '{0, 3,   130, 0, 255, 0,   208, 2, 164, 0},
-    '{0, 3,   235, 1, 255, 0,   188, 2, 148, 0},
-    '{0, 3,   223, 1, 255, 0,   223, 2, 224, 1},
-    '{0, 3,   203, 1, 255, 0,   162, 2, 254, 1}
+  int unsigned zone_table[Zones][12] = '{
+    '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  2,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  4,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  5,   255, 0, 255, 0,   255, 0, 255, 0},
+    '{0, 6, 6,  6,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  7,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  8,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  9,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6,  9,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 10,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 10,   200, 0, 255, 0,   200, 0, 255, 0},
+    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 11,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 12,   160, 0, 255, 0,    80, 0, 255, 0},
+    '{0, 6, 6, 12,   160, 0, 255, 0,    80, 0, 255, 0}
   };
   // verilog_format: on
 
@@ -240,12 +238,12 @@ class nrc_test_base;
     return int'($floor(real'(1 << 27) / real'(16 + z) + 0.5));
   endfunction
 
-  static function int unsigned reset_tone(int z);
-    return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
-  endfunction
-
   static function int unsigned reset_delay(int z);
     return int'($floor(11.0 * real'(z) / 15.0 + 0.5));
+  endfunction
+
+  static function int unsigned reset_tone(int z);
+    return int'($floor(real'(1 << 22) * real'(16 + z) / 32.0 + 0.5));
   endfunction
 
   // Register reset values, with the loop entries left at zero
@@ -288,10 +286,7 @@ class nrc_test_base;
 
   // Acquisition entries of every zone from the table, with thresholds from
   // the expected preamble magnitude. The threshold keeps a window that is
-  // partly before the preamble out of the fit. A resume searches with as
-  // many windows as a start, because the six of the reset value would put
-  // the load of a 128-bit resync preamble past its mark in the WIN32 zones.
-  // The delay line keeps its reset value.
+  // partly before the preamble out of the fit.
   function void loop_zone_setup();
     string path;
     if ($value$plusargs("zone_gains=%s", path)) read_zone_gains(path);
@@ -299,15 +294,16 @@ class nrc_test_base;
       int window;
       zone_setup[z].win32       = zone_table[z][0] != 0;
       zone_setup[z].win_count   = zone_table[z][1];
-      zone_setup[z].res_count   = zone_table[z][1];
-      zone_setup[z].acq_kp      = zone_table[z][2];
-      zone_setup[z].acq_ep      = zone_table[z][3];
-      zone_setup[z].acq_ki      = zone_table[z][4];
-      zone_setup[z].acq_ei      = zone_table[z][5];
-      zone_setup[z].trk_kp      = zone_table[z][6];
-      zone_setup[z].trk_ep      = zone_table[z][7];
-      zone_setup[z].trk_ki      = zone_table[z][8];
-      zone_setup[z].trk_ei      = zone_table[z][9];
+      zone_setup[z].res_count   = zone_table[z][2];
+      zone_setup[z].delay       = zone_table[z][3];
+      zone_setup[z].acq_kp      = zone_table[z][4];
+      zone_setup[z].acq_ep      = zone_table[z][5];
+      zone_setup[z].acq_ki      = zone_table[z][6];
+      zone_setup[z].acq_ei      = zone_table[z][7];
+      zone_setup[z].trk_kp      = zone_table[z][8];
+      zone_setup[z].trk_ep      = zone_table[z][9];
+      zone_setup[z].trk_ki      = zone_table[z][10];
+      zone_setup[z].trk_ei      = zone_table[z][11];
       window                    = zone_setup[z].win32 ? 32 : 16;
       zone_setup[z].tone_target = int'(preamble_magnitude(window));
       zone_setup[z].pre_thresh  = int'(threshold_fraction * preamble_magnitude(window));
