@@ -610,7 +610,10 @@ Loop filter and NCO step
 ------------------------
 
 The selected gain set is the zone's acquisition set in Acquire and its
-tracking set in Track. Each gain is a mantissa ``k`` (8 bits) and an exponent
+tracking set in Track. The gains are those of the zone selected at the
+attempt's start and apply from the start word's slot on, so the last words
+of one attempt still use its own gains when the next attempt starts in
+another zone. Each gain is a mantissa ``k`` (8 bits) and an exponent
 ``e`` (5 bits). Indices below count slots. For an active word in slot *w*
 
 .. code-block:: text
@@ -947,7 +950,13 @@ suspend, resume, a second preamble found, loss of lock and end) are passed
 to the framer through an in-order queue of 16 events, and the framer judges
 them by bit index when those bits reach it. A start waits until seven
 entries are free, room for every event one attempt can push. In preset mode
-the found index of an attempt is its start index ``B``.
+the found index of an attempt is its start index ``B``, and that of a resume
+is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the loop unchanged.
+
+Events that meet are resolved as follows. A gate event in the slot of a
+load or a timeout ends the attempt, and the load or timeout is dropped. A
+load or a timeout whose slot comes after its attempt was suspended by a
+wedge or ended is dropped. LOAD_HELD changes only at a preamble load.
 
 Sync mark
 ---------
