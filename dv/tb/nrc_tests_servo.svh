@@ -449,7 +449,6 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     sector_bits = 2048;
     split_bits  = nrc_random::range(256, 1792);
     program_sync();
-    env.scoreboard.latency_exempt_beat = int'((split_bits - 1) / 8);
     first = env.model.servo.results.size();
     plan = loop_plan(ExpectGood, offset, random_offset(8.0));
     plan.resync_offset = random_offset(8.0);
@@ -457,7 +456,6 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     plan.resync = new_writer(sector_bits - split_bits);
     schedule_split(plan, position / 8 + 12);
     finish_plans();
-    env.scoreboard.latency_exempt_beat = -1;
     split_bits = 0;
     program_sync();
     if (env.model.servo.results.size() != first + 8)
