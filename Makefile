@@ -29,7 +29,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES)
+.PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES) \
+        accept-ber
 
 all: lint elab test
 
@@ -86,6 +87,24 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/scripts/mutants.py draw
+
+# ------------------------------------------------------------------------------
+# Detection quality at 2 million bits a point against the floating-point
+# receiver, after make tb_top (outside CI). make -j3 runs the zones together.
+# ------------------------------------------------------------------------------
+BER_ZONES  ?= 0 7 15
+BER_BITS   ?= 2000000
+BER_SEED   ?= 1
+
+accept-ber: $(addprefix accept-ber-z,$(BER_ZONES))
+
+accept-ber-z%:
+	@mkdir -p $(BUILD)/ber
+	$(BUILD)/sim/tb_top/Vtb_top +test=ber_point +seed=$(BER_SEED) +zone=$* \
+	    +ber_bits=$(BER_BITS) +ber_dir=$(BUILD)/ber +max_cycles=20000000 \
+	    > $(BUILD)/ber/accept_z$*.log 2>&1; \
+	grep -E "^(BER fixed|PASS|FAIL|JITTER|TEST)" $(BUILD)/ber/accept_z$*.log; \
+	grep -q "TEST PASSED ber_point" $(BUILD)/ber/accept_z$*.log
 
 # ------------------------------------------------------------------------------
 # Synthesis and static timing on ASAP7, whole design (outside CI)

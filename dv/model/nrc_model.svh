@@ -86,6 +86,7 @@ class nrc_model;
   // Equalizer, slicer and detector
   // ---------------------------------------------------------------------------
   nrc_ref_eq               eq;
+  nrc_ref_adapt            adapt;
   nrc_ref_slicer           slicer;
   nrc_ref_det              det;
   longint                  det_words           [ $];
@@ -217,6 +218,8 @@ class nrc_model;
     regs[AddrLockWords]   = 32'd32;
     regs[AddrLockThresh]  = 32'h00FF_FFFF;
     regs[AddrPhaseAdj]    = 32'h0;
+    regs[AddrFreqTol]     = 32'd4096;
+    regs[AddrEqCtrl]      = 32'h0000_0403;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
     for (int z = 0; z < Zones; z++) begin
       regs[zone_addr(AddrZoneStep, z)]   = zone_step_reset(z);
@@ -247,6 +250,7 @@ class nrc_model;
     held_state = StateIdle;
 
     eq = new();
+    adapt = new();
     slicer = new();
     det = new();
     z_previous = 0;
@@ -351,6 +355,8 @@ class nrc_model;
       AddrLockWords:   return 32'h0000_00FF;
       AddrLockThresh:  return 32'h00FF_FFFF;
       AddrPhaseAdj:    return 32'h0000_FFFF;
+      AddrFreqTol:     return 32'h0000_FFFF;
+      AddrEqCtrl:      return 32'h0000_0F0F;
       default:         return '0;
     endcase
   endfunction
@@ -361,6 +367,8 @@ class nrc_model;
     logic [3:0] zone_before = regs[AddrCtrl][3:0];
     if (mask == 0) return;
     regs[a] = data & mask;
+    if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps)
+      adapt.write_now(int'((a - AddrEqTap) >> 2), nrc_sext(regs[a], 10));
     if (regs[AddrCtrl][3:0] != zone_before) freq_valid = 0;
     apply_config();
   endfunction
@@ -370,6 +378,7 @@ class nrc_model;
   // once the pipeline has drained.
   function logic [31:0] reg_read(int unsigned addr);
     int unsigned a = addr & 'hFFC;
+    if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps) return 32'(live_tap(int'((a - AddrEqTap) >> 2)));
     if (write_mask(a) != 0) return regs[a];
     // verilog_format: off
     case (a)
@@ -393,12 +402,9 @@ class nrc_model;
   endfunction
 
   function void apply_config();
-    int taps[10];
     int coef[4];
     logic [31:0] target = regs[AddrTarget];
-    foreach (taps[i]) taps[i] = nrc_sext(regs[AddrEqTap+4*i], 10);
     for (int i = 0; i < 4; i++) coef[i] = nrc_sext(target >> (4 * i), 3);
-    eq.set_taps(taps);
     det.set_target(coef, int'(target[20:16]));
     det.set_postcoder(int'(regs[AddrCtrl][10:9]));
     slicer.set_target(coef, int'(target[20:16]));
@@ -444,7 +450,14 @@ class nrc_model;
   endfunction
 
   function void taps_now(output int g[10]);
-    foreach (g[i]) g[i] = nrc_sext(regs[AddrEqTap+4*i], 10);
+    adapt.advance_all();
+    adapt.taps_in_use(g);
+  endfunction
+
+  // Live tap g_i once every update has landed, as a 10-bit field
+  function logic [9:0] live_tap(int i);
+    adapt.advance_all();
+    return 10'(adapt.tap(i));
   endfunction
 
   function void target_now(output int f[4]);
@@ -900,11 +913,13 @@ class nrc_model;
       window[16+k] = samples_now[k];
     end
 
+    adapt_begin(w);
     for (int lane = 0; lane < held_count; lane++) begin
       int y = nrc_ref_interp::y(window, held_index[lane], held_phase[lane], dc_last);
       int z = eq.push(y);
       int c = slicer.decide(z);
       int ideal = slicer.unit * c;
+      adapt.add_bit(z - ideal, eq.history);
       det.push(z);
       det_words.push_back(w);
       phase_sum += z * c_previous - z_previous * c;
@@ -924,6 +939,7 @@ class nrc_model;
         && (held_state == StateAcquire || held_state == StateTrack);
     gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk);
     word_active[slot] = active;
+    adapt_end(w, active && held_state == StateTrack);
     word_phase_sum[slot] = active ? phase_sum : 0;
     word_gain_sum[slot] = active ? gain_sum : 0;
     word_prop[slot] = active ? (phase_sum * longint'(gains[7:0])) >>> gains[12:8] : 0;
@@ -959,6 +975,22 @@ class nrc_model;
       bits_sample.push_back(z);
       bits_word.push_back(det_words.pop_front());
     end
+  endfunction
+
+  // ===========================================================================
+  // Equalizer adaptation around one slot
+  // ===========================================================================
+  function void adapt_begin(longint t);
+    int g[Taps];
+    adapt.advance_to(t + nrc_ref_adapt::UseEdge);
+    adapt.taps_in_use(g);
+    eq.set_taps(g);
+  endfunction
+
+  function void adapt_end(longint t, bit tracking);
+    logic [31:0] control = regs[AddrEqCtrl];
+
+    adapt.close_word(t, tracking && regs[AddrCtrl][8], int'(control[3:0]), int'(control[11:8]));
   endfunction
 
   function void log_word(longint w, longint first, bit read_gate, bit servo_gate,

@@ -25,6 +25,8 @@ package nrc_model_pkg;
   localparam int unsigned AddrLockThresh  = 'h038;
   localparam int unsigned AddrPhaseAdj    = 'h03C;
   localparam int unsigned AddrEqTap       = 'h040;
+  localparam int unsigned AddrFreqTol     = 'h068;
+  localparam int unsigned AddrEqCtrl      = 'h06C;
   localparam int unsigned AddrStatus      = 'h080;
   localparam int unsigned AddrNcoStep     = 'h084;
   localparam int unsigned AddrVgaDc       = 'h088;
@@ -153,6 +155,7 @@ package nrc_model_pkg;
   endfunction
 
   `include "nrc_ref_datapath.svh"
+  `include "nrc_ref_adapt.svh"
   `include "nrc_ref_det.svh"
   `include "nrc_ref_acq.svh"
   `include "nrc_model.svh"

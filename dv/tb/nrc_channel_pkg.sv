@@ -220,6 +220,11 @@ package nrc_channel_pkg;
     vga_entry_t       codes       [$];
     logic       [7:0] code_in_use;
 
+    // samples ahead of the quantizer, kept while record_on is set
+    bit               record_on        = 1'b0;
+    longint           record_first;
+    real              recorded    [$];
+
     function new(nrc_channel channel);
       this.channel = channel;
       word_index   = 0;
@@ -263,6 +268,10 @@ package nrc_channel_pkg;
       for (int lane = 0; lane < 8; lane++) begin
         real value = scale * channel.sample(8 * word_index + longint'(lane));
         filtered = filtered + alpha * (value - filtered);
+        if (record_on) begin
+          if (recorded.size() == 0) record_first = 8 * word_index + longint'(lane);
+          recorded.push_back(filtered);
+        end
         word[6*lane+:6] = 6'(quantize(filtered));
       end
       word_index++;

@@ -218,6 +218,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_flow.svh"
   `include "nrc_tests_loop.svh"
   `include "nrc_tests_edge.svh"
+  `include "nrc_tests_ber.svh"
   `include "nrc_tests.svh"
 
 endpackage

@@ -746,7 +746,7 @@ function automatic nrc_test_base create_test(string name);
       end_alignment_train = new();
       return end_alignment_train;
     end
-    default: return null;
+    default: return create_ber_test(name);
   endcase
 endfunction
 

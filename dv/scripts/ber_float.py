@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ber_float.py : floating-point equalizer and Viterbi on recorded sectors
+# =============================================================================
+"""Floating-point reference BER on the sectors that tb_top ber_point recorded.
+
+The record holds, for every sector, the written NRZ bits, the data bits, the
+data bits the block delivered and the unquantized AFE samples. The reference
+interpolates the samples to the true bit instants, equalizes them with MMSE
+taps designed for the same target and channel, runs a full-length Viterbi and
+postcodes the decisions. Taps are designed twice, at the design SNR of the
+fixed-point taps and at the SNR of the record, and the design with fewer
+errors is the reference. It prints one line
+
+    BER fixed E1/N float E2/N ratio R
+
+and a verdict. N counts the data bits of the sectors the block delivered
+whole. A sector delivered short (a missed mark) is a framing loss, not a
+detection error, so it is reported apart and left out of both counts.
+"""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from eq_taps import symbol_response  # noqa: E402
+
+TAPS = 10
+SINC_HALF = 32
+RATIO_LIMIT = 1.3
+
+
+# =============================================================================
+# Record
+# =============================================================================
+class Sector:
+    def __init__(self, fields):
+        self.index = int(fields["sector"])
+        self.spb = float(fields["spb"])
+        self.start = float(fields["start"])
+        self.data_first = int(fields["data_first"])
+        self.nrz = None
+        self.data = None
+        self.fixed = None
+        self.first_sample = 0
+        self.samples = None
+
+
+def parse_bits(text):
+    return np.frombuffer(text.encode(), dtype=np.uint8) - ord("0") if text else np.zeros(0, np.uint8)
+
+
+def read_record(path):
+    header = {}
+    sectors = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            key = fields[0]
+            if key == "channel":
+                header = dict(zip(fields[1::2], fields[2::2]))
+            elif key == "sector":
+                sectors.append(Sector(dict(zip(fields[0::2], fields[1::2]))))
+            elif key == "nrz":
+                sectors[-1].nrz = parse_bits(fields[1] if len(fields) > 1 else "")
+            elif key == "data":
+                sectors[-1].data = parse_bits(fields[1] if len(fields) > 1 else "")
+            elif key == "fixed":
+                sectors[-1].fixed = parse_bits(fields[1] if len(fields) > 1 else "")
+            elif key == "samples":
+                sectors[-1].first_sample = int(fields[1])
+                sectors[-1].samples = np.array(fields[2:], dtype=float)
+    return header, sectors
+
+
+# =============================================================================
+# Floating-point receiver
+# =============================================================================
+def postcode(bits, mode):
+    out = bits.astype(np.uint8).copy()
+    if mode == 1:
+        out[1:] ^= bits[:-1]
+    elif mode == 2:
+        out[2:] ^= bits[:-2]
+    return out
+
+
+def mmse_taps(target, unit, density, phase, amplitude, sigma, spb):
+    """Wiener taps and delay for the bit-rate samples, noise correlated as
+    white ADC noise seen through an ideal interpolator."""
+    response = symbol_response(density, phase, amplitude, 64)
+    lags = sorted(response)
+    best = None
+    for delay in range(TAPS):
+        autocorr = np.zeros((TAPS, TAPS))
+        cross = np.zeros(TAPS)
+        for m in range(TAPS):
+            for n in range(TAPS):
+                autocorr[m, n] = sum(response[k] * response.get(k + n - m, 0.0) for k in lags)
+                autocorr[m, n] += sigma * sigma * np.sinc((n - m) * spb)
+            cross[m] = unit * sum(c * response.get(delay + lag - m, 0.0) for lag, c in enumerate(target))
+        taps = np.linalg.solve(autocorr, cross)
+        mse = unit * unit * sum(c * c for c in target) - cross @ taps
+        if best is None or mse < best[2]:
+            best = (taps, delay, mse)
+    return best
+
+
+def interpolate(sector, phase):
+    """Samples at the written bit instants, Hamming-windowed sinc."""
+    count = len(sector.nrz)
+    instants = sector.start + (np.arange(count) + phase) * sector.spb - sector.first_sample
+    offsets = np.arange(-SINC_HALF + 1, SINC_HALF + 1)
+    base = np.floor(instants).astype(int)
+    index = base[:, None] + offsets[None, :]
+    u = instants[:, None] - index
+    kernel = np.sinc(u) * (0.54 + 0.46 * np.cos(np.pi * u / SINC_HALF))
+    kernel /= kernel.sum(axis=1, keepdims=True)
+    inside = (index >= 0) & (index < len(sector.samples))
+    values = np.where(inside, sector.samples[np.clip(index, 0, len(sector.samples) - 1)], 0.0)
+    return (values * kernel).sum(axis=1)
+
+
+def equalize(samples, taps):
+    return np.convolve(samples, taps)[: len(samples)]
+
+
+def viterbi(observed, target, unit):
+    """Full-length Viterbi over rows of observed, each row one sector, with
+    observed[:, j] the sample of NRZ bit j. State is (b_{j-1}, b_{j-2}, b_{j-3})
+    as 4 b_{j-1} + 2 b_{j-2} + b_{j-3}; every start state is free."""
+    rows, length = observed.shape
+    states = np.arange(8)
+    level = lambda b: 2.0 * b - 1.0  # noqa: E731
+
+    # next state and branch output for each state and new bit
+    nxt = np.zeros((8, 2), dtype=int)
+    out = np.zeros((8, 2))
+    for s in states:
+        b1, b2, b3 = (s >> 2) & 1, (s >> 1) & 1, s & 1
+        for b in (0, 1):
+            nxt[s, b] = (b << 2) | (b1 << 1) | b2
+            q = target[0] * level(b) + target[1] * level(b1) + target[2] * level(b2) + target[3] * level(b3)
+            out[s, b] = unit * q
+
+    # predecessors of each next state: (state, bit) pairs
+    pred_state = np.zeros((8, 2), dtype=int)
+    pred_out = np.zeros((8, 2))
+    for t in states:
+        found = [(s, b) for s in states for b in (0, 1) if nxt[s, b] == t]
+        for k, (s, b) in enumerate(found):
+            pred_state[t, k] = s
+            pred_out[t, k] = out[s, b]
+
+    metric = np.zeros((rows, 8))
+    choice = np.zeros((length, rows, 8), dtype=np.uint8)
+    for j in range(length):
+        branch = (observed[:, j, None, None] - pred_out[None, :, :]) ** 2
+        candidate = metric[:, pred_state] + branch
+        pick = np.argmin(candidate, axis=2)
+        metric = np.take_along_axis(candidate, pick[:, :, None], axis=2)[:, :, 0]
+        choice[j] = pick
+
+    decided = np.zeros((rows, length), dtype=np.uint8)
+    state = np.argmin(metric, axis=1)
+    for j in range(length - 1, -1, -1):
+        decided[:, j] = state >> 2
+        state = pred_state[state, choice[j, np.arange(rows), state]]
+    return decided
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("record")
+    parser.add_argument("--result", help="file for the BER line and the verdict")
+    args = parser.parse_args()
+
+    header, sectors = read_record(args.record)
+    if not sectors:
+        sys.exit("ber_float: no sector in the record")
+    target = [int(c) for c in header["target"].split(",")]
+    unit = int(header["unit"])
+    density = float(header["density"])
+    amplitude = float(header["amplitude"])
+    snr = float(header["snr"])
+    design_snr = float(header["design_snr"])
+    phase = float(header["phase"])
+    mode = int(header["postcoder"])
+
+    lengths = {len(s.nrz) for s in sectors}
+    if len(lengths) != 1:
+        sys.exit("ber_float: sectors of different lengths")
+
+    whole = [s for s in sectors if len(s.fixed) >= len(s.data)]
+    lost = len(sectors) - len(whole)
+
+    fixed_errors = bits = 0
+    for sector in whole:
+        span = slice(sector.data_first, sector.data_first + len(sector.data))
+        if not np.array_equal(postcode(sector.nrz, mode)[span], sector.data):
+            sys.exit(f"ber_float: sector {sector.index}: written NRZ does not give the data bits")
+        fixed_errors += int(np.count_nonzero(sector.fixed[: len(sector.data)] != sector.data))
+        bits += len(sector.data)
+
+    # each design equalizes every sector, then detects them together
+    results = []
+    for label, noise_snr in (("design SNR", design_snr), ("record SNR", snr)):
+        designs = {}
+        rows = []
+        for sector in whole:
+            if sector.spb not in designs:
+                sigma = amplitude / 10.0 ** (noise_snr / 20.0) * math.sqrt(sector.spb)
+                designs[sector.spb] = mmse_taps(target, unit, density, phase, amplitude, sigma, sector.spb)
+            taps, delay, _ = designs[sector.spb]
+            z = equalize(interpolate(sector, phase), taps)
+            aligned = np.zeros(len(z))
+            aligned[: len(z) - delay] = z[delay:]
+            rows.append(aligned)
+        errors = 0
+        if rows:
+            decided = viterbi(np.array(rows), target, unit)
+            for sector, nrz_float in zip(whole, decided):
+                span = slice(sector.data_first, sector.data_first + len(sector.data))
+                errors += int(np.count_nonzero(postcode(nrz_float, mode)[span] != sector.data))
+        taps, delay, mse = designs[whole[0].spb] if whole else (np.zeros(TAPS), 0, 0.0)
+        print(f"float taps at {label} {noise_snr:g} dB: {' '.join(f'{t:.3f}' for t in taps)}"
+              f" delay {delay} mse {mse:.3f} errors {errors}")
+        results.append(errors)
+    float_errors = min(results)
+
+    print(f"lost sectors {lost} of {len(sectors)}")
+    if bits == 0:
+        passed = False
+        rule = "no sector delivered whole"
+        ratio_text = "none"
+    elif float_errors > 0:
+        ratio = fixed_errors / float_errors
+        passed = ratio <= RATIO_LIMIT
+        rule = f"ratio limit {RATIO_LIMIT}"
+        ratio_text = f"{ratio:.3f}"
+    else:
+        allowed = math.floor(RATIO_LIMIT * 1)
+        passed = fixed_errors <= allowed
+        rule = f"no float error, bound of a one-error reference: fixed at most {allowed}"
+        ratio_text = "inf" if fixed_errors else "0"
+    line = f"BER fixed {fixed_errors}/{bits} float {float_errors}/{bits} ratio {ratio_text}"
+    verdict = f"{'PASS' if passed else 'FAIL'} ({rule})"
+    print(line)
+    print(verdict)
+    if args.result:
+        with open(args.result, "w") as handle:
+            handle.write(line + "\n" + verdict + "\n")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
