@@ -90,21 +90,24 @@ mutants-draw:
 
 # ------------------------------------------------------------------------------
 # Detection quality at 2 million bits a point against the floating-point
-# receiver, after make tb_top (outside CI). make -j3 runs the zones together.
+# receiver, after make tb_top (outside CI). make -j3 runs the zones together,
+# and BER_ARGS=+preset reads with the preset phase and exact frequency.
 # ------------------------------------------------------------------------------
 BER_ZONES  ?= 0 7 15
 BER_BITS   ?= 2000000
 BER_SEED   ?= 1
+BER_ARGS   ?=
+BER_LOG     = $(BUILD)/ber/accept_z$*$(subst +,_,$(BER_ARGS)).log
 
 accept-ber: $(addprefix accept-ber-z,$(BER_ZONES))
 
 accept-ber-z%:
 	@mkdir -p $(BUILD)/ber
 	$(BUILD)/sim/tb_top/Vtb_top +test=ber_point +seed=$(BER_SEED) +zone=$* \
-	    +ber_bits=$(BER_BITS) +ber_dir=$(BUILD)/ber +max_cycles=20000000 \
-	    > $(BUILD)/ber/accept_z$*.log 2>&1; \
-	grep -E "^(BER fixed|PASS|FAIL|JITTER|TEST)" $(BUILD)/ber/accept_z$*.log; \
-	grep -q "TEST PASSED ber_point" $(BUILD)/ber/accept_z$*.log
+	    +ber_bits=$(BER_BITS) +ber_dir=$(BUILD)/ber +max_cycles=20000000 $(BER_ARGS) \
+	    > $(BER_LOG) 2>&1; \
+	grep -E "^(BER fixed|BER .* short|lost|PASS|FAIL|JITTER|TEST)" $(BER_LOG); \
+	grep -q "TEST PASSED ber_point" $(BER_LOG)
 
 # ------------------------------------------------------------------------------
 # Synthesis and static timing on ASAP7, whole design (outside CI)

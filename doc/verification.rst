@@ -54,9 +54,18 @@ nonlinear transition shift of the timing-synchronization thesis, section
 first-order low-pass, and 6-bit quantization. Equalizer taps for the tests
 are designed by ``dv/scripts/eq_taps.py`` and kept in ``dv/tests/cases``.
 
-Register writes in the top-level tests are made while the input is quiet and
-the pipeline has drained, and the model applies them when the APB access
-completes. Random initial state of non-reset flops is exercised by running
+The model keeps each equalizer tap as the 20-bit live value of the
+specification and lands every adaptation update and tap write on its edge,
+so the equalized samples and the EQ_TAPi readback are compared with
+adaptation on. The edge at which an APB write reaches the word clock is not
+fixed by the specification. ``tb_top lms_write_race`` therefore runs one
+model for each candidate edge of a racing write, fed with the same words, and
+requires the delivered stream, the final taps and every read made during the
+race to match one of them.
+
+Register writes in the other top-level tests are made while the input is
+quiet and the pipeline has drained, and the model applies them when the APB
+access completes. Random initial state of non-reset flops is exercised by running
 tests with ``+verilator+rand+reset+2``.
 
 Test plan
@@ -125,8 +134,122 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Acquisition statistics at the top and bottom rates
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
        issue)
-   * - BER against a floating-point reference, servo phase spread, bank swap
+   * - Sign-sign LMS from the held pair alone to within 1.25 times the
+       error of the designed taps, held taps never moving
+     - ``tb_top lms_converge``
+   * - Required phase of a start from adapted taps
+     - ``tb_top lms_start_phase`` (failing, known issue)
+   * - Tap writes and reads while the taps adapt, a write winning over an
+       update on its edge
+     - ``tb_top lms_write_race``
+   * - Detection quality at PW50/T 2.0 and 20 dB against a floating-point
+       receiver, rms timing error in Track
+     - ``tb_top ber_point`` (preset phase passing, closed loops failing,
+       known issue), ``make accept-ber`` at 2 million bits a point
+   * - Servo phase spread, bank swap
      - *not yet built*
+
+Detection quality
+=================
+
+``tb_top ber_point`` reads sectors of 4096 random bits at PW50/T 2.0 and
+S0-p/Nrms 20 dB with the EPR4 taps of ``eq_epr4_d20.txt`` and adaptation on.
+Every beat is still compared with the model. The test writes a record under
+the build folder that holds, for every sector, the written NRZ bits, the data
+bits, the bits delivered and the AFE input ahead of the quantizer.
+``dv/scripts/ber_float.py`` interpolates that input to the true bit instants
+with a long windowed sinc, equalizes it with floating-point MMSE taps of the
+same length and target, runs a full-length Viterbi and postcodes the
+decisions. The taps are designed once at the design SNR of the fixed-point
+taps and once at the SNR of the record, and the design with fewer errors is
+the reference. The script prints ``BER fixed E1/N float E2/N ratio R``.
+
+The test fails when R exceeds 1.3. When the reference makes no error, the
+bound of a one-error reference applies and the test fails above one
+fixed-point error. A sector whose mark was missed is delivered short. It is a
+framing loss, so it is reported and left out of both counts. In closed loops
+the rms distance of every Track sampling instant from the written bit centre
+must not exceed 0.05 bit. The options of the test are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plusarg
+     - Effect
+   * - ``+ber_bits=N``
+     - Data bits to read, in whole sectors (65536 unless given)
+   * - ``+zone=Z``
+     - Zone of the point (0 unless given)
+   * - ``+preset``
+     - Preset phase at the exact frequency instead of closed loops
+   * - ``+snr=S``
+     - SNR in dB (20 unless given)
+   * - ``+adapt_off``
+     - Adaptation off
+   * - ``+ber_dir=D``
+     - Folder of the record (``build/ber`` unless given)
+   * - ``+ber_trace``
+     - Loads, taps and the timing error every 128 Track bits of each sector
+
+CI runs 65536 bits with the preset phase and 32768 bits in closed loops, in
+zone 0. ``make accept-ber`` runs 2 million bits in zones 0, 7 and 15, and
+``make accept-ber BER_ARGS=+preset`` does the same with the preset phase.
+Every start loads the zone step, and the mark takes a tolerance of 3,
+because the nearest false start over the preamble is six bits away.
+
+The figures of the last 2-million-bit run with the preset phase (seed 1) are
+given in the following table. Note that the channel noise is white up to
+half the sample rate and the AFE has no low-pass, so the detector in zone 0
+sees twice the noise of the band up to half the bit rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 22 22 10 14 12
+
+   * - Zone
+     - Samples per bit
+     - Fixed-point BER
+     - Floating-point BER
+     - Ratio
+     - Sectors lost to framing
+     - Verdict
+   * - 0
+     - 2.00
+     - 2.63e-2 (49398)
+     - 2.45e-2 (46041)
+     - 1.07
+     - 30 of 489
+     - Pass
+   * - 7
+     - 1.39
+     - 3.23e-3 (6423)
+     - 2.65e-3 (5269)
+     - 1.22
+     - 3 of 489
+     - Pass
+   * - 15
+     - 1.03
+     - 6.92e-4 (1385)
+     - 5.01e-4 (1003)
+     - 1.38
+     - 0 of 489
+     - Fail
+
+In zone 15 the floating-point receiver keeps its error count when it takes
+the fixed-point taps, 6-bit ADC samples or equalized samples rounded to 7
+bits. With the 8-tap interpolator and its 1/32-sample phases it makes 1188
+errors, so the interpolator at about one sample per bit accounts for about
+half of the loss, and the rest lies in the block detector.
+
+In closed loops the timing loop does not hold lock at 20 dB in zone 0. The
+loads land within 0.12 bit and 0.16 % of the written sector, but the
+residual frequency error is never pulled in, and the rms timing error in
+Track is 0.25 to 0.29 bit for every loop gain tried. It holds at 24 dB and
+above (rms 0.027 bit at 24 dB, 0.020 bit at 26 dB). In zones 7 and 15 most
+sectors lock at 20 dB, but the 2-million-bit runs stop on a beat that
+differs from the model after 40 to 300 sectors, with adaptation on or off.
 
 Mutants
 =======

@@ -14,9 +14,11 @@ errors is the reference. It prints one line
 
     BER fixed E1/N float E2/N ratio R
 
-and a verdict. N counts the data bits of the sectors the block delivered
-whole. A sector delivered short (a missed mark) is a framing loss, not a
-detection error, so it is reported apart and left out of both counts.
+and a verdict. N counts the data bits of the sectors the block framed
+correctly. A sector delivered short (a missed mark or a late false one) or
+whose bits match the written data better at a shifted position (an early
+false mark) is a framing loss, not a detection error, so it is reported
+apart and left out of both counts.
 """
 
 import argparse
@@ -32,6 +34,8 @@ from eq_taps import symbol_response  # noqa: E402
 TAPS = 10
 SINC_HALF = 32
 RATIO_LIMIT = 1.3
+SHIFT_SPAN = 40
+SHIFT_BITS = 512
 
 
 # =============================================================================
@@ -82,6 +86,22 @@ def read_record(path):
 # =============================================================================
 # Floating-point receiver
 # =============================================================================
+def misframed(sector):
+    """True when the delivered bits fit the written data far better at a
+    shifted position than at their own."""
+    fixed = sector.fixed[:SHIFT_BITS].astype(int)
+    data = sector.data.astype(int)
+    errors = {}
+    for shift in range(-SHIFT_SPAN, SHIFT_SPAN + 1):
+        first = max(0, -shift)
+        last = min(len(fixed), len(data) - shift)
+        if last - first < SHIFT_BITS // 2:
+            continue
+        errors[shift] = np.count_nonzero(fixed[first:last] != data[first + shift:last + shift]) / (last - first)
+    best = min(errors, key=errors.get)
+    return best != 0 and errors[best] < 0.5 * errors[0]
+
+
 def postcode(bits, mode):
     out = bits.astype(np.uint8).copy()
     if mode == 1:
@@ -200,8 +220,9 @@ def main():
     if len(lengths) != 1:
         sys.exit("ber_float: sectors of different lengths")
 
-    whole = [s for s in sectors if len(s.fixed) >= len(s.data)]
-    lost = len(sectors) - len(whole)
+    short = [s for s in sectors if len(s.fixed) < len(s.data)]
+    shifted = [s for s in sectors if len(s.fixed) >= len(s.data) and misframed(s)]
+    whole = [s for s in sectors if len(s.fixed) >= len(s.data) and not misframed(s)]
 
     fixed_errors = bits = 0
     for sector in whole:
@@ -237,7 +258,8 @@ def main():
         results.append(errors)
     float_errors = min(results)
 
-    print(f"lost sectors {lost} of {len(sectors)}")
+    print(f"lost sectors {len(short) + len(shifted)} of {len(sectors)}: {len(short)} delivered short,"
+          f" {len(shifted)} framed on a false mark")
     if bits == 0:
         passed = False
         rule = "no sector delivered whole"

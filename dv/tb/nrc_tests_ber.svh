@@ -44,6 +44,7 @@ class nrc_adapt_test extends nrc_loop_test;
   task write_back_taps(string what);
     int g[Taps];
     read_taps(what, g);
+    if ($test$plusargs("ber_trace")) $display("%s: taps%s", what, taps_text(g));
     write_taps(g);
   endtask
 
@@ -508,7 +509,9 @@ class nrc_test_ber_point extends nrc_adapt_test;
     $fwrite(file, "\n");
   endfunction
 
-  // Runs the floating-point receiver and returns its verdict line.
+  // Runs the floating-point receiver on the record. The script also drops
+  // sectors framed on a false mark, so its fixed count is at most the one
+  // kept here over the sectors delivered whole.
   task run_reference(string record, longint fixed_errors, longint bits);
     string  result = {record, ".result"};
     string  line;
@@ -529,7 +532,7 @@ class nrc_test_ber_point extends nrc_adapt_test;
     $display("%s", verdict.substr(0, verdict.len() - 2));
     if ($sscanf(line, "BER fixed %d/%d float %d/", script_fixed, script_bits, float_errors) != 3)
       fail_test("ber_float.py result has no BER line");
-    if (script_fixed != fixed_errors || script_bits != bits)
+    if (script_fixed > fixed_errors || script_bits > bits)
       fail_test($sformatf("ber_float.py counts %0d/%0d fixed errors, the testbench %0d/%0d",
                           script_fixed, script_bits, fixed_errors, bits));
     if (verdict.substr(0, 3) != "PASS") fail_test({"detection quality: ", line.substr(0, line.len() - 2)});
