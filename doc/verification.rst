@@ -247,9 +247,10 @@ In closed loops the timing loop does not hold lock at 20 dB in zone 0. The
 loads land within 0.12 bit and 0.16 % of the written sector, but the
 residual frequency error is never pulled in, and the rms timing error in
 Track is 0.25 to 0.29 bit for every loop gain tried. It holds at 24 dB and
-above (rms 0.027 bit at 24 dB, 0.020 bit at 26 dB). In zones 7 and 15 most
-sectors lock at 20 dB, but the 2-million-bit runs stop on a beat that
-differs from the model after 40 to 300 sectors, with adaptation on or off.
+above (rms 0.027 bit at 24 dB, 0.020 bit at 26 dB). At 20 dB in zones 7
+and 15 the loop loses 66 of 158 and 168 of 314 sectors in the same way. The
+2-million-bit runs in closed loops also stop on a beat that differs from the
+model after 25 to 310 sectors, with adaptation on or off.
 
 Mutants
 =======
