@@ -190,6 +190,49 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Equalizer adaptation
+  // ===========================================================================
+  task automatic check_adaptation();
+    nrc_ref_adapt adapt = new();
+    int           history[10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
+
+    // sums over one word, landing nine edges after its slot
+    adapt.add_bit(5, history);
+    history[1] = 16;
+    adapt.add_bit(-3, history);
+    check(adapt.sums[0] == 0 && adapt.sums[1] == -2, "sign sums of two bits");
+    adapt.close_word(10, 1'b1, 3, 4);
+    adapt.advance_to(18);
+    check(adapt.live[1] == 0, "update landed before its edge");
+    adapt.advance_to(19);
+    check(adapt.live[1] == 32 && adapt.tap(1) == 0, "update of -2 << 4 on edge 19");
+    check(adapt.live[3] == 32 << 10, "unit tap moved");
+
+    // held pair, and a write that wins on the edge of an update
+    adapt.sums = '{3, 3, 1, 0, 1, 0, 0, 0, 0, 0};
+    adapt.close_word(20, 1'b1, 0, 10);
+    adapt.write_at(29, 2, 7);
+    adapt.advance_to(29);
+    check(adapt.live[0] == 0 && adapt.live[1] == 32, "held taps 0 and 1 moved");
+    check(adapt.live[2] == 7 << 10 && adapt.updates_lost == 1, "write lost to an update");
+    check(adapt.live[4] == -1024 && adapt.tap(4) == -1, "tap 4 update on the write edge");
+
+    // disabled words leave no update
+    adapt.sums = '{0, 0, 0, 0, 0, 8, 0, 0, 0, 0};
+    adapt.close_word(30, 1'b0, 3, 4);
+    adapt.advance_to(40);
+    check(adapt.live[5] == 0, "update from a word outside Track");
+
+    // saturation of the 20-bit tap
+    repeat (3) begin
+      adapt.sums = '{0, 0, 0, 0, 0, -8, 0, 0, 0, 0};
+      adapt.close_word(adapt.applied_edge, 1'b1, 3, 15);
+    end
+    adapt.advance_all();
+    check(adapt.live[5] == (1 << 19) - 1 && adapt.tap(5) == 511, "tap saturation");
+  endtask
+
+  // ===========================================================================
   // Detector on noiseless streams
   // ===========================================================================
   task automatic run_detector(string label, int f[4], int unit, int mode, bit data[$]);
@@ -628,6 +671,12 @@ module tb_model;
       reset.push_back((i == 3) ? 32 : 0);
       mask.push_back(32'h3FF);
     end
+    addr.push_back('h068);
+    reset.push_back(4096);
+    mask.push_back(32'hFFFF);
+    addr.push_back('h06C);
+    reset.push_back(32'h403);
+    mask.push_back(32'h0F0F);
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       addr.push_back(block);
@@ -2433,6 +2482,7 @@ module tb_model;
       check_coefficients();
       check_interpolator();
       check_equalizer();
+      check_adaptation();
       check_detector();
       check_detector_noisy();
       check_nco();
