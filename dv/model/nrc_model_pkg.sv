@@ -174,6 +174,7 @@ package nrc_model_pkg;
   endfunction
 
   `include "nrc_ref_datapath.svh"
+  `include "nrc_ref_adapt.svh"
   `include "nrc_ref_det.svh"
   `include "nrc_ref_acq.svh"
   `include "nrc_ref_servo.svh"

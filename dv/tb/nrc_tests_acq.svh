@@ -892,6 +892,10 @@ function automatic nrc_test_base create_acq_test(string name);
       load_survey = new();
       return load_survey;
     end
-    default: return create_servo_test(name);
+    default: begin
+      nrc_test_base test = create_servo_test(name);
+      if (test == null) test = create_ber_test(name);
+      return test;
+    end
   endcase
 endfunction
