@@ -131,6 +131,84 @@ response held stable. The core-in-reset flag is set asynchronously by
 ``rst_ni``, synchronized into ``pclk_i`` and acted on only after
 synchronization.
 
+Interrupts and cause counters
+-----------------------------
+
+The register file sets the IRQ_STATUS flags from the status pulses after
+registering them once, the same registered pulses that advance PACKETS,
+BAD_PACKETS and SV_DROPS. A flag is the OR of its old value without the
+bits written as 1 and its set pulse, so a set on the edge of a clear wins.
+The sources of the pulses are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Flag
+     - Status field
+     - Source
+   * - PACKET
+     - ``packet_done``
+     - Last beat of a packet handed from the framer to the skid buffer
+   * - BAD
+     - ``packet_bad``
+     - The same beat with BAD set
+   * - OVERFLOW
+     - ``overflow``
+     - ``drop_o`` of the skid buffer, high for every incoming beat that is
+       not stored, including the beats of later attempts swallowed while an
+       end beat waits
+   * - LOCK
+     - ``lock_lost``
+     - The framer popping an ``EvLock`` event from the event queue
+   * - SV_RESULT
+     - ``sv_result``
+     - A servo result queued
+   * - SV_DROP
+     - ``sv_drop``
+     - A servo result dropped
+
+The lock monitor sits inside the acquisition unit and has no port of its
+own, so LOCK follows the event queue. The framer pops the event a few
+cycles after it is pushed, and later only while its lock store is full.
+An attempt yields at most one ``EvLock`` event, so LOCK is set at most
+once per attempt.
+
+CAUSE_COUNT1 to CAUSE_COUNT5 take ``packet_cause``, the cause field of the
+beat that carries ``packet_done``. CAUSE_COUNT6 counts a packet at its
+first dropped beat. A flop marks the packet from a drop of a non-last beat
+until its last beat, and further drops while it is set are not counted.
+Note that an attempt swallowed after the 255-attempt wait counter has
+saturated is still counted, although the skid buffer sends no packet for
+it.
+
+``irq_o`` is timed relative to an event pulse that is high in the cycle
+after edge e0, as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Edge
+     - Registered value
+   * - e1
+     - Status pulse in the register file
+   * - e2
+     - IRQ_STATUS flag
+   * - e3
+     - OR of the enabled flags, the input of the ``pclk_i`` synchronizer
+   * - second ``pclk_i`` edge after e3
+     - ``irq_o``
+
+The synchronizer is an ``nrc_sync`` instance reset by the synchronized
+``preset_ni``. While ``rst_ni`` is asserted the flags, the enables and the
+OR flop are zero, and ``irq_o`` falls two ``pclk_i`` edges later. A write
+of 1 that clears the last enabled flag takes effect at the edge of its
+register access, and ``irq_o`` is low by the ``pclk_i`` edge at which
+PREADY of that write rises. The acknowledge rises one ``clk_i`` cycle
+before the OR falls, but it passes a third flop (``pready_q``) on the APB
+side, and ``pclk_i`` is not faster than ``clk_i``.
+
 Equalizer adaptation and register outcomes
 ==========================================
 

@@ -75,6 +75,7 @@ module nrc_top
   logic    [ 3:0] reg_strb;
   logic    [31:0] reg_rdata;
   logic           reg_err;
+  logic           irq;
 
   nrc_apb_bridge u_apb_bridge (
       .pclk_i       (pclk_i),
@@ -112,7 +113,8 @@ module nrc_top
       .reg_rdata_o(reg_rdata),
       .reg_err_o  (reg_err),
       .cfg_o      (cfg),
-      .status_i   (status)
+      .status_i   (status),
+      .irq_o      (irq)
   );
 
   // ===========================================================================
@@ -355,6 +357,7 @@ module nrc_top
   beat_t beat;
   logic  packet;
   logic  hold;
+  logic  drop;
 
   nrc_framer u_framer (
       .clk_i        (clk_i),
@@ -383,7 +386,8 @@ module nrc_top
       .m_axis_tkeep_o (m_axis_tkeep_o),
       .m_axis_tlast_o (m_axis_tlast_o),
       .m_axis_tuser_o (m_axis_tuser_o),
-      .hold_o         (hold)
+      .hold_o         (hold),
+      .drop_o         (drop)
   );
 
   // ===========================================================================
@@ -413,34 +417,53 @@ module nrc_top
   // ===========================================================================
   // Status
   // ===========================================================================
+  // Loss of lock is taken from the event queue, where the framer pops its
+  // event a few cycles after the acquisition unit declares it.
+  logic lock_taken;
+
+  assign lock_taken = event_pop && !event_empty && (event_out.kind == EvLock);
+
   always_comb begin
-    status             = '0;
-    status.servo_rise  = servo_rise;
-    status.sv_result   = servo_result;
-    status.sv_drop     = servo_drop;
-    status.attempt     = attempt;
-    status.packet      = packet;
-    status.hold        = hold;
-    status.nco_step    = nco_step;
-    status.vga_code    = vga_code_o;
-    status.dc          = dc;
-    status.packet_done = packet_done;
-    status.packet_bad  = packet_bad;
-    status.acq_state   = acq_state;
-    status.freq_valid  = freq_valid;
-    status.freq        = loop_freq;
-    status.load_phase  = load_phase;
-    status.load_mag    = load_mag;
-    status.eq_tap      = eq_tap;
-    status.load_held   = load_held;
-    status.delay       = delay;
+    status              = '0;
+    status.servo_rise   = servo_rise;
+    status.sv_result    = servo_result;
+    status.sv_drop      = servo_drop;
+    status.attempt      = attempt;
+    status.packet       = packet;
+    status.hold         = hold;
+    status.nco_step     = nco_step;
+    status.vga_code     = vga_code_o;
+    status.dc           = dc;
+    status.packet_done  = packet_done;
+    status.packet_bad   = packet_bad;
+    status.acq_state    = acq_state;
+    status.freq_valid   = freq_valid;
+    status.freq         = loop_freq;
+    status.load_phase   = load_phase;
+    status.load_mag     = load_mag;
+    status.eq_tap       = eq_tap;
+    status.load_held    = load_held;
+    status.delay        = delay;
+    status.packet_cause = beat.cause;
+    status.overflow     = drop;
+    status.lock_lost    = lock_taken;
   end
 
   // ===========================================================================
-  // Interrupt, not yet built
+  // Interrupt
   // ===========================================================================
-  assign irq_o = 1'b0;
+  nrc_sync #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_irq_sync (
+      .clk_i (pclk_i),
+      .rst_ni(apb_rst_n),
+      .d_i   (irq),
+      .q_o   (irq_o)
+  );
 
   `NRC_ASSERT(SlotStartIsReadGate_A, !slot_tag.start || slot_word.sb.read_gate)
+  `NRC_ASSERT(PacketDoneIsLastBeat_A, packet_done == (beat_valid && beat.last))
+  `NRC_ASSERT(DropOnBeat_A, !drop || beat_valid)
 
 endmodule

@@ -37,6 +37,9 @@
 #define NRC_BAD_PACKETS       0x094u
 #define NRC_LOAD_PHASE        0x098u
 #define NRC_LOAD_MAG          0x09Cu
+#define NRC_IRQ_STATUS        0x0A0u
+#define NRC_IRQ_ENABLE        0x0A4u
+#define NRC_CAUSE_COUNT(c)    (0x0A8u + 4u * ((unsigned)(c) - 1u))
 #define NRC_SV_CTRL           0x0C0u
 #define NRC_SV_DROPS          0x0C4u
 #define NRC_SV_MARK(k)        (0x0D0u + 4u * (unsigned)(k))
@@ -59,6 +62,8 @@
 #define NRC_SV_MARK_COUNT     4u
 #define NRC_SV_BURST_COUNT    4u
 #define NRC_SV_WEIGHT_COUNT   16u
+#define NRC_CAUSE_COUNT_FIRST 1u
+#define NRC_CAUSE_COUNT_LAST  6u
 
 #define NRC_ID_VALUE          0x4E524443u
 
@@ -216,6 +221,25 @@
 #define NRC_LOAD_PHASE_VALUE_MASK           0x00FFFFFFu
 #define NRC_LOAD_MAG_VALUE_SHIFT            0u
 #define NRC_LOAD_MAG_VALUE_MASK             0x00FFFFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE, flags clear on a write of 1 */
+#define NRC_IRQ_PACKET_SHIFT                0u
+#define NRC_IRQ_PACKET_MASK                 0x00000001u
+#define NRC_IRQ_BAD_SHIFT                   1u
+#define NRC_IRQ_BAD_MASK                    0x00000002u
+#define NRC_IRQ_OVERFLOW_SHIFT              2u
+#define NRC_IRQ_OVERFLOW_MASK               0x00000004u
+#define NRC_IRQ_LOCK_SHIFT                  3u
+#define NRC_IRQ_LOCK_MASK                   0x00000008u
+#define NRC_IRQ_SV_RESULT_SHIFT             4u
+#define NRC_IRQ_SV_RESULT_MASK              0x00000010u
+#define NRC_IRQ_SV_DROP_SHIFT               5u
+#define NRC_IRQ_SV_DROP_MASK                0x00000020u
+#define NRC_IRQ_ALL_MASK                    0x0000003Fu
+
+/* CAUSE_COUNTc, wrapping count of bad packets with cause c */
+#define NRC_CAUSE_COUNT_VALUE_SHIFT         0u
+#define NRC_CAUSE_COUNT_VALUE_MASK          0xFFFFFFFFu
 
 /* SV_CTRL, SWAP reads 1 while pending, DROP clears on a write of 1 */
 #define NRC_SV_CTRL_EN_SHIFT                0u

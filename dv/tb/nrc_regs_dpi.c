@@ -60,6 +60,9 @@ int nrc_off_packets(void)       { return NRC_PACKETS; }
 int nrc_off_bad_packets(void)   { return NRC_BAD_PACKETS; }
 int nrc_off_load_phase(void)    { return NRC_LOAD_PHASE; }
 int nrc_off_load_mag(void)      { return NRC_LOAD_MAG; }
+int nrc_off_irq_status(void)    { return NRC_IRQ_STATUS; }
+int nrc_off_irq_enable(void)    { return NRC_IRQ_ENABLE; }
+int nrc_off_cause_count(int c)  { return NRC_CAUSE_COUNT(c); }
 int nrc_off_sv_ctrl(void)       { return NRC_SV_CTRL; }
 int nrc_off_sv_drops(void)      { return NRC_SV_DROPS; }
 int nrc_off_sv_mark(int k)      { return NRC_SV_MARK(k); }
@@ -80,6 +83,8 @@ int nrc_id_value(void)          { return (int)NRC_ID_VALUE; }
 int nrc_sv_mark_count(void)     { return NRC_SV_MARK_COUNT; }
 int nrc_sv_burst_count(void)    { return NRC_SV_BURST_COUNT; }
 int nrc_sv_weight_count(void)   { return NRC_SV_WEIGHT_COUNT; }
+int nrc_cause_count_first(void) { return NRC_CAUSE_COUNT_FIRST; }
+int nrc_cause_count_last(void)  { return NRC_CAUSE_COUNT_LAST; }
 
 /* =============================================================================
  * Field shifts
@@ -114,6 +119,12 @@ int nrc_status_load_held_shift(void)      { return NRC_STATUS_LOAD_HELD_SHIFT; }
 int nrc_status_delay_shift(void)          { return NRC_STATUS_DELAY_SHIFT; }
 int nrc_eq_ctrl_main_shift(void)          { return NRC_EQ_CTRL_MAIN_SHIFT; }
 int nrc_eq_ctrl_step_shift(void)          { return NRC_EQ_CTRL_STEP_SHIFT; }
+int nrc_irq_packet_shift(void)            { return NRC_IRQ_PACKET_SHIFT; }
+int nrc_irq_bad_shift(void)               { return NRC_IRQ_BAD_SHIFT; }
+int nrc_irq_overflow_shift(void)          { return NRC_IRQ_OVERFLOW_SHIFT; }
+int nrc_irq_lock_shift(void)              { return NRC_IRQ_LOCK_SHIFT; }
+int nrc_irq_sv_result_shift(void)         { return NRC_IRQ_SV_RESULT_SHIFT; }
+int nrc_irq_sv_drop_shift(void)           { return NRC_IRQ_SV_DROP_SHIFT; }
 int nrc_sv_ctrl_en_shift(void)            { return NRC_SV_CTRL_EN_SHIFT; }
 int nrc_sv_ctrl_swap_shift(void)          { return NRC_SV_CTRL_SWAP_SHIFT; }
 int nrc_sv_ctrl_active_shift(void)        { return NRC_SV_CTRL_ACTIVE_SHIFT; }
@@ -166,6 +177,8 @@ int nrc_sv_burst_k_value_mask(void)       { return (int)NRC_SV_BURST_K_VALUE_MAS
 int nrc_sv_weight_value_mask(void)        { return (int)NRC_SV_WEIGHT_VALUE_MASK; }
 int nrc_sv_template_ti_mask(void)         { return (int)NRC_SV_TEMPLATE_TI_MASK; }
 int nrc_sv_template_tq_mask(void)         { return (int)NRC_SV_TEMPLATE_TQ_MASK; }
+int nrc_irq_all_mask(void)                { return (int)NRC_IRQ_ALL_MASK; }
+int nrc_cause_count_value_mask(void)      { return (int)NRC_CAUSE_COUNT_VALUE_MASK; }
 
 /* =============================================================================
  * Field values

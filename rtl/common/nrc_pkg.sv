@@ -335,6 +335,8 @@ package nrc_pkg;
     logic                        sv_result;     // pulse: a servo result was queued
     logic                        sv_drop;       // pulse: a servo result was dropped
     logic                        lock_lost;     // pulse: loss of lock declared
+    cause_e                      packet_cause;  // cause of the last beat, with packet_done
+    logic                        overflow;      // pulse: a beat dropped at the skid buffer
   } status_t;
 
 endpackage

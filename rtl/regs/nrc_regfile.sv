@@ -23,7 +23,8 @@ module nrc_regfile
     output logic    [31:0] reg_rdata_o,
     output logic           reg_err_o,
     output cfg_t           cfg_o,
-    input  status_t        status_i
+    input  status_t        status_i,
+    output logic           irq_o
 );
 
   // ===========================================================================
@@ -57,6 +58,9 @@ module nrc_regfile
   localparam logic [11:0] BadPacketsOffset  = 12'h094;
   localparam logic [11:0] LoadPhaseOffset   = 12'h098;
   localparam logic [11:0] LoadMagOffset     = 12'h09C;
+  localparam logic [11:0] IrqStatusOffset   = 12'h0A0;
+  localparam logic [11:0] IrqEnableOffset   = 12'h0A4;
+  localparam logic [11:0] CauseCountOffset  = 12'h0A8;
   localparam logic [11:0] ZoneOffset        = 12'h100;
   localparam logic [11:0] ZoneEndOffset     = 12'h300;
 
@@ -69,6 +73,18 @@ module nrc_regfile
   localparam logic [2:0]  ZoneThreshWord    = 3'd5;
   localparam logic [2:0]  ZoneTargetWord    = 3'd6;
   localparam logic [2:0]  ZoneUnmappedWord  = 3'd7;
+
+  // interrupt flags in IRQ_STATUS order
+  localparam int unsigned IrqFlags          = 6;
+  localparam int unsigned IrqPacket         = 0;
+  localparam int unsigned IrqBad            = 1;
+  localparam int unsigned IrqOverflow       = 2;
+  localparam int unsigned IrqLock           = 3;
+  localparam int unsigned IrqSvResult       = 4;
+  localparam int unsigned IrqSvDrop         = 5;
+
+  // CAUSE_COUNT1 to CAUSE_COUNT6, the last for overflow
+  localparam int unsigned CauseCounters     = 6;
   // verilog_format: on
 
   localparam logic [31:0] IdValue = 32'h4E52_4443;
@@ -241,6 +257,9 @@ module nrc_regfile
   status_t                 status_q;
   logic    [         31:0] packets_q;
   logic    [         31:0] bad_packets_q;
+  logic    [ IrqFlags-1:0] irq_status_q;
+  logic    [ IrqFlags-1:0] irq_enable_q;
+  logic    [         31:0] cause_count_q   [CauseCounters];
 
   // ===========================================================================
   // Address decode and read
@@ -252,6 +271,9 @@ module nrc_regfile
   logic                    zone_hit;
   logic    [ZoneWidth-1:0] zone_index;
   logic    [          2:0] zone_register;
+  logic    [          9:0] cause_word;
+  logic                    cause_hit;
+  logic    [          2:0] cause_index;
   logic                    mapped;
   logic                    read_only;
   logic                    write_en;
@@ -270,6 +292,10 @@ module nrc_regfile
   assign zone_register = zone_word[2:0];
   assign zone_hit      = (zone_word[9:7] == 3'd0) && (zone_register != ZoneUnmappedWord);
 
+  assign cause_word    = word - CauseCountOffset[11:2];
+  assign cause_index   = cause_word[2:0];
+  assign cause_hit     = cause_word < 10'(CauseCounters);
+
   always_comb begin
     reg_rdata_o = '0;
     mapped      = 1'b1;
@@ -282,6 +308,9 @@ module nrc_regfile
       read_only   = servo_read_only;
     end else if (zone_hit) begin
       reg_rdata_o = zone_read(zone_q[zone_index], zone_register);
+    end else if (cause_hit) begin
+      reg_rdata_o = cause_count_q[cause_index];
+      read_only   = 1'b1;
     end else begin
       case (word)
         IdOffset[11:2]: begin
@@ -367,6 +396,8 @@ module nrc_regfile
           reg_rdata_o[MagWidth-1:0] = status_q.load_mag;
           read_only                 = 1'b1;
         end
+        IrqStatusOffset[11:2]:   reg_rdata_o[IrqFlags-1:0] = irq_status_q;
+        IrqEnableOffset[11:2]:   reg_rdata_o[IrqFlags-1:0] = irq_enable_q;
         default:                 mapped = 1'b0;
       endcase
     end
@@ -480,10 +511,9 @@ module nrc_regfile
     end
   end
 
-  // Loss of lock and queued results have no register, and the swap takes
-  // the servo rise unregistered
+  // The swap takes the servo rise unregistered
   logic unused_status;
-  assign unused_status = status_q.lock_lost ^ status_q.sv_result ^ status_q.servo_rise;
+  assign unused_status = status_q.servo_rise;
 
   // The servo fields of cfg_q stay at reset, since nrc_servo_regs holds them
   always_comb begin
@@ -515,6 +545,79 @@ module nrc_regfile
   end
 
   // ===========================================================================
+  // Interrupt flags and enables
+  // ===========================================================================
+  logic [IrqFlags-1:0] irq_set;
+  logic [IrqFlags-1:0] irq_clear;
+  logic [IrqFlags-1:0] irq_status_d;
+  logic                irq_q;
+
+  always_comb begin
+    irq_set              = '0;
+    irq_set[IrqPacket]   = status_q.packet_done;
+    irq_set[IrqBad]      = status_q.packet_bad;
+    irq_set[IrqOverflow] = status_q.overflow;
+    irq_set[IrqLock]     = status_q.lock_lost;
+    irq_set[IrqSvResult] = status_q.sv_result;
+    irq_set[IrqSvDrop]   = status_q.sv_drop;
+  end
+
+  assign irq_clear = (write_en && (word == IrqStatusOffset[11:2])) ? reg_wdata_i[IrqFlags-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+
+  // The OR is registered so that the pclk_i synchronizer samples a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      if (write_en && (word == IrqEnableOffset[11:2])) begin
+        irq_enable_q <= reg_wdata_i[IrqFlags-1:0];
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ===========================================================================
+  // Cause counters
+  // ===========================================================================
+  // A packet is counted under OVERFLOW at its first dropped beat. Later drops
+  // of the same packet, up to its last beat, are not counted again.
+  logic [CauseCounters-1:0] cause_step;
+  logic                     overflow_packet_q;
+
+  always_comb begin
+    for (int c = 0; c < CauseCounters - 1; c++) begin
+      cause_step[c] = status_q.packet_done && (status_q.packet_cause == cause_e'(c + 1));
+    end
+    cause_step[CauseCounters-1] = status_q.overflow && !overflow_packet_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_packet_q <= 1'b0;
+      for (int c = 0; c < CauseCounters; c++) begin
+        cause_count_q[c] <= '0;
+      end
+    end else begin
+      if (status_q.packet_done) begin
+        overflow_packet_q <= 1'b0;
+      end else if (status_q.overflow) begin
+        overflow_packet_q <= 1'b1;
+      end
+      for (int c = 0; c < CauseCounters; c++) begin
+        if (cause_step[c]) begin
+          cause_count_q[c] <= cause_count_q[c] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `NRC_ASSERT(BadWithDone_A, status_i.packet_bad |-> status_i.packet_done)
@@ -523,10 +626,17 @@ module nrc_regfile
                               && (cfg_q.eq_tap_write == '0) |-> cfg_q == cfg_d)
   `NRC_ASSERT(TapWriteOnePulse_A, $onehot0(cfg_q.eq_tap_write))
   `NRC_ASSERT(TapWriteFromAccess_A, cfg_q.eq_tap_write != '0 |-> $past(write_en && tap_hit))
-  `NRC_ASSERT(OneBlockHit_A, $onehot0({tap_hit, servo_hit, zone_hit}))
+  `NRC_ASSERT(OneBlockHit_A, $onehot0({tap_hit, servo_hit, zone_hit, cause_hit}))
   `NRC_ASSERT(LockedWriteRefused_A, reg_write_i && servo_locked |-> reg_err_o)
   `NRC_ASSERT(WriteOnlyWhenLegal_A, write_en |-> mapped && !read_only && (reg_strb_i == 4'hF))
   `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
   `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
+  `NRC_ASSERT(FlagClearedByWrite_A, ($past(irq_status_q) & ~$past(irq_clear) & ~irq_status_q) == '0)
+  `NRC_ASSERT(FlagSetByEvent_A, (irq_status_q & ~$past(irq_status_q) & ~$past(irq_set)) == '0)
+  `NRC_ASSERT(FlagSetWins_A, (irq_status_q & $past(irq_set)) == $past(irq_set))
+  `NRC_ASSERT(IrqFromFlop_A, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `NRC_ASSERT(OneCausePerPacket_A, $onehot0(cause_step[CauseCounters-2:0]))
+  `NRC_ASSERT(CauseWithPacket_A,
+              status_i.packet_bad || !status_i.packet_done || (status_i.packet_cause == CauseNone))
 
 endmodule

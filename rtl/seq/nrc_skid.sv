@@ -17,7 +17,8 @@ module nrc_skid
     output logic  [ 7:0] m_axis_tkeep_o,
     output logic         m_axis_tlast_o,
     output logic  [ 4:0] m_axis_tuser_o,
-    output logic         hold_o
+    output logic         hold_o,
+    output logic         drop_o
 );
 
   // The output register is the eighth place of the buffer
@@ -54,6 +55,7 @@ module nrc_skid
 
   logic                        write;
   beat_t                       write_beat;
+  logic                        accept;
 
   assign fill    = FillWidth'(out_valid_q) + FillWidth'(queue_count);
   assign room    = fill < FillWidth'(Depth);
@@ -79,6 +81,7 @@ module nrc_skid
     waiting_down = 1'b0;
     write        = 1'b0;
     write_beat   = beat_i;
+    accept       = 1'b0;
 
     // Incoming beat
     if (beat_valid_i) begin
@@ -107,6 +110,7 @@ module nrc_skid
         end
       end else begin
         write       = 1'b1;
+        accept      = 1'b1;
         delivered_d = !beat_i.last;
       end
     end
@@ -152,6 +156,7 @@ module nrc_skid
   end
 
   assign hold_o = hold_q;
+  assign drop_o = beat_valid_i && !accept;
 
   // ===========================================================================
   // Storage
@@ -240,5 +245,6 @@ module nrc_skid
   `NRC_ASSERT(KeepIsPrefix_A,
               !m_axis_tvalid_o || ((m_axis_tkeep_o & (m_axis_tkeep_o + 1'b1)) == '0))
   `NRC_ASSERT(NoHoldWhileDropping_A, !(hold_q && dropping_q))
+  `NRC_ASSERT(DropMakesPacketBad_A, drop_o && !beat_i.last |=> dropping_q || swallowing_q)
 
 endmodule
