@@ -245,6 +245,15 @@ class nrc_model;
   int               packet_beats;
   int unsigned      packets_total;
   int unsigned      packets_bad;
+  int unsigned      cause_count   [8];
+
+  // interrupt flags, and the event counts they have already taken in
+  logic [5:0]       irq_status;
+  int unsigned      irq_packets_seen;
+  int unsigned      irq_bad_seen;
+  int               irq_lock_seen;
+  int               irq_results_seen;
+  int unsigned      irq_drops_seen;
 
   nrc_exp_beat_t    beats         [$];
 
@@ -281,6 +290,7 @@ class nrc_model;
     regs[AddrPhaseAdj]    = 32'h0;
     regs[AddrFreqTol]     = 32'd4096;
     regs[AddrEqCtrl]      = 32'h0000_0403;
+    regs[AddrIrqEnable]   = 32'h0;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
     regs[AddrSvCtrl]   = 32'h0;
     regs[AddrSvPeriod] = 32'h0;
@@ -393,6 +403,13 @@ class nrc_model;
     head_ready = 0;
     packets_total = 0;
     packets_bad = 0;
+    foreach (cause_count[c]) cause_count[c] = 0;
+    irq_status = '0;
+    irq_packets_seen = 0;
+    irq_bad_seen = 0;
+    irq_lock_seen = 0;
+    irq_results_seen = 0;
+    irq_drops_seen = 0;
     trace_enable = 0;
     log_words = 0;
     servo = new();
@@ -469,6 +486,7 @@ class nrc_model;
       AddrPhaseAdj:    return 32'h0000_FFFF;
       AddrFreqTol:     return 32'h0000_FFFF;
       AddrEqCtrl:      return 32'h0000_0F0F;
+      AddrIrqEnable:   return 32'h0000_003F;
       AddrSvCtrl:      return 32'h0000_0001;
       AddrSvPeriod:    return 32'h0000_001F;
       AddrSvPhaseK:    return 32'h0000_FFFF;
@@ -482,6 +500,11 @@ class nrc_model;
     logic [31:0] mask = write_mask(a);
     logic [3:0] zone_before = regs[AddrCtrl][3:0];
     if (nrc_ref_servo::owns(a)) servo.reg_write(a, data);
+    if (a == AddrIrqStatus) begin
+      take_events();
+      irq_status &= ~data[IrqFlags-1:0];
+      return;
+    end
     if (mask == 0) return;
     regs[a] = data & mask;
     if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps)
@@ -498,6 +521,7 @@ class nrc_model;
     if (nrc_ref_servo::owns(a)) return servo.reg_read(a);
     if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps) return 32'(live_tap(int'((a - AddrEqTap) >> 2)));
     if (write_mask(a) != 0) return regs[a];
+    if (a >= AddrCauseCount && a < AddrCauseCount + 24) return cause_count[(a-AddrCauseCount)/4+1];
     // verilog_format: off
     case (a)
       AddrId:         return IdValue;
@@ -509,9 +533,46 @@ class nrc_model;
       AddrBadPackets: return packets_bad;
       AddrLoadPhase:  return last_load_phase;
       AddrLoadMag:    return last_load_magnitude & 32'h00FF_FFFF;
+      AddrIrqStatus:  return 32'(irq_flags());
       default:        return '0;
     endcase
     // verilog_format: on
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  // Flags take the events counted since the last look, so a flag read or
+  // cleared here sees every event the model has made so far. Compare them
+  // once the pipeline has drained, as the counters.
+  function void take_events();
+    if (packets_total != irq_packets_seen) irq_status[IrqPacket] = 1;
+    if (packets_bad != irq_bad_seen) irq_status[IrqBad] = 1;
+    if (lock_events.size() != irq_lock_seen) irq_status[IrqLock] = 1;
+    if (servo.results.size() != irq_results_seen) irq_status[IrqSvResult] = 1;
+    if (servo.drops != irq_drops_seen) irq_status[IrqSvDrop] = 1;
+    irq_packets_seen = packets_total;
+    irq_bad_seen     = packets_bad;
+    irq_lock_seen    = lock_events.size();
+    irq_results_seen = servo.results.size();
+    irq_drops_seen   = servo.drops;
+  endfunction
+
+  function logic [5:0] irq_flags();
+    take_events();
+    return irq_status;
+  endfunction
+
+  function bit irq_line();
+    return |(irq_flags() & regs[AddrIrqEnable][IrqFlags-1:0]);
+  endfunction
+
+  // A beat dropped at the full output buffer, seen at the port because the
+  // model does not hold the buffer. Each packet cut by a drop is counted once.
+  function void note_overflow(int unsigned packets);
+    if (packets == 0) return;
+    irq_status[IrqOverflow] = 1;
+    cause_count[CauseOverflow] += packets;
   endfunction
 
   // HOLD reads zero because the model takes TREADY as always high.
@@ -1363,6 +1424,7 @@ class nrc_model;
     if (last) begin
       packets_total++;
       if (bad) packets_bad++;
+      if (bad) cause_count[cause]++;
       freq_valid = !bad;
     end
   endfunction

@@ -35,6 +35,9 @@ package nrc_model_pkg;
   localparam int unsigned AddrBadPackets  = 'h094;
   localparam int unsigned AddrLoadPhase   = 'h098;
   localparam int unsigned AddrLoadMag     = 'h09C;
+  localparam int unsigned AddrIrqStatus   = 'h0A0;
+  localparam int unsigned AddrIrqEnable   = 'h0A4;
+  localparam int unsigned AddrCauseCount  = 'h0A8;
   localparam int unsigned AddrSvCtrl      = 'h0C0;
   localparam int unsigned AddrSvDrops     = 'h0C4;
   localparam int unsigned AddrSvMark      = 'h0D0;
@@ -83,6 +86,15 @@ package nrc_model_pkg;
   localparam int CauseReadEarly  = 3;
   localparam int CauseServoEarly = 4;
   localparam int CauseLossOfLock = 5;
+  localparam int CauseOverflow   = 6;
+
+  localparam int IrqPacket   = 0;
+  localparam int IrqBad      = 1;
+  localparam int IrqOverflow = 2;
+  localparam int IrqLock     = 3;
+  localparam int IrqSvResult = 4;
+  localparam int IrqSvDrop   = 5;
+  localparam int IrqFlags    = 6;
 
   localparam int StateIdle    = 0;
   localparam int StatePreset  = 1;

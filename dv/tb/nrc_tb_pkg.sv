@@ -107,14 +107,14 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_zone_trk_ep_shift();
   import "DPI-C" function int nrc_zone_trk_ki_shift();
   import "DPI-C" function int nrc_zone_trk_ei_shift();
-  import "DPI-C" function int nrc_eq_ctrl_main_shift();
-  import "DPI-C" function int nrc_eq_ctrl_step_shift();
   import "DPI-C" function int nrc_irq_packet_shift();
   import "DPI-C" function int nrc_irq_bad_shift();
   import "DPI-C" function int nrc_irq_overflow_shift();
   import "DPI-C" function int nrc_irq_lock_shift();
   import "DPI-C" function int nrc_irq_sv_result_shift();
   import "DPI-C" function int nrc_irq_sv_drop_shift();
+  import "DPI-C" function int nrc_eq_ctrl_main_shift();
+  import "DPI-C" function int nrc_eq_ctrl_step_shift();
   import "DPI-C" function int nrc_sv_ctrl_en_shift();
   import "DPI-C" function int nrc_sv_ctrl_swap_shift();
   import "DPI-C" function int nrc_sv_ctrl_active_shift();
@@ -169,6 +169,9 @@ package nrc_tb_pkg;
   string test_name = "none";
   bit verdict_given = 1'b0;
   longint unsigned watchdog_cycles = 64'd3_000_000;
+
+  // irq_o may rise only in tests that enable interrupts
+  bit irq_allowed = 1'b0;
 
   function automatic void fail_test(string reason);
     if (!verdict_given) begin
@@ -235,6 +238,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_diag.svh"
   `include "nrc_tests_acq.svh"
   `include "nrc_tests_ber.svh"
+  `include "nrc_tests_regs.svh"
   `include "nrc_tests.svh"
 
 endpackage

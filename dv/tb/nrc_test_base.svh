@@ -863,6 +863,26 @@ class nrc_test_base;
     add_register(addrs, masks, writable, nrc_off_bad_packets(), 32'hFFFF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_load_phase(), 32'h00FF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_load_mag(), 32'h00FF_FFFF, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_irq_status(), 32'h0000_003F, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_irq_enable(), 32'h0000_003F, 1'b1);
+    for (int c = 1; c <= 6; c++) begin
+      add_register(addrs, masks, writable, nrc_off_cause_count(c), 32'hFFFF_FFFF, 1'b0);
+    end
+    add_register(addrs, masks, writable, nrc_off_sv_ctrl(), 32'h0000_000F, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_sv_drops(), 32'hFFFF_FFFF, 1'b0);
+    for (int k = 0; k < nrc_sv_mark_count(); k++) begin
+      add_register(addrs, masks, writable, nrc_off_sv_mark(k), 32'h001F_1FFF, 1'b1);
+    end
+    for (int k = 0; k < nrc_sv_burst_count(); k++) begin
+      add_register(addrs, masks, writable, nrc_off_sv_burst(k), 32'h07FF_1FFF, 1'b1);
+    end
+    add_register(addrs, masks, writable, nrc_off_sv_period(), 32'h0000_001F, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_sv_phase_k(), 32'h0000_FFFF, 1'b1);
+    add_register(addrs, masks, writable, nrc_off_sv_burst_k(), 32'h0000_FFFF, 1'b1);
+    for (int n = 0; n < nrc_sv_weight_count(); n++) begin
+      add_register(addrs, masks, writable, nrc_off_sv_weight(n), 32'h0000_03FF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_sv_template(n), 32'h00FF_00FF, 1'b1);
+    end
     for (int z = 0; z < Zones; z++) begin
       add_register(addrs, masks, writable, nrc_off_zone_step(z), 32'h00FF_FFFF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h0F0F_F1FF, 1'b1);

@@ -8,10 +8,13 @@
 class nrc_test_regs_basic extends nrc_test_base;
 
   // Random value inside the specified range of every field. AGC_EN and
-  // ADAPT_EN stay clear so that vga_code_o keeps following the zone.
+  // ADAPT_EN stay clear so that vga_code_o keeps following the zone, and
+  // SV_CTRL.SWAP stays clear because a swap pending without a wedge would
+  // refuse the bank writes that follow.
   function logic [31:0] legal_value(int unsigned addr);
     logic [31:0] value = $urandom;
     if (addr == nrc_off_ctrl()) value &= ~((32'd1 << 7) | (32'd1 << 8));
+    if (addr == nrc_off_sv_ctrl()) value[nrc_sv_ctrl_swap_shift()] = 1'b0;
     if (addr == nrc_off_target()) value[20:16] = 5'(nrc_random::range(1, 31));
     if (addr == nrc_off_sync_ctrl()) value[5:0] = 6'(nrc_random::range(8, 32));
     if (addr == nrc_off_sector_bits()) value[19:0] = 20'(nrc_random::range(8, 20'hF_FFFF));
@@ -49,6 +52,15 @@ class nrc_test_regs_basic extends nrc_test_base;
       if (addr == nrc_off_zone_tone(z)) return reset_tone(z);
     end
     return 32'h0;
+  endfunction
+
+  // Bits that read back as written. IRQ_STATUS and SV_CTRL.DROP are cleared
+  // by a write of one and SV_CTRL.ACTIVE is read only, and none of their
+  // events happen here.
+  function logic [31:0] readback_mask(int unsigned addr, logic [31:0] mask);
+    if (addr == nrc_off_irq_status()) return '0;
+    if (addr == nrc_off_sv_ctrl()) return 32'(nrc_sv_ctrl_en_mask());
+    return mask;
   endfunction
 
   function bit is_mapped(int unsigned addr);
@@ -93,7 +105,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     // read back, with every reserved bit written as one
     foreach (addrs[i]) begin
       logic [31:0] value = legal_value(addrs[i]);
-      written.push_back(value & masks[i]);
+      written.push_back(value & readback_mask(addrs[i], masks[i]));
       if (writable[i]) env.reg_write(addrs[i], value | ~masks[i]);
     end
     foreach (addrs[i]) if (writable[i]) env.reg_check(addrs[i], written[i], "read back");
@@ -106,20 +118,21 @@ class nrc_test_regs_basic extends nrc_test_base;
     env.reg_write(pattern + 3, $urandom);
     env.reg_check(pattern, env.model.reg_read(pattern), "SYNC_PATTERN written at +3");
 
-    // refused accesses
+    // refused accesses: RO writes, every unmapped word at a random byte
+    // address, and partial strobes on every writable register
     foreach (addrs[i]) if (!writable[i]) expect_error(1'b1, addrs[i], 4'hF, "RO");
-    unmapped = '{'h070, 'h07C, 'h0A0, 'h0BC, 'h0C8, 'h0FC, 'h11C, 'h13C, 'h2FC, 'h380};
-    unmapped = {unmapped, 'h38C, 'h400, 'h800, 'hFFC};
-    // the servo registers are left to their own tests
-    repeat (24) begin
-      int unsigned addr = $urandom % 4096;
-      bit servo = addr inside {['h0C0 : 'h0FF], ['h300 : 'h37F]};
-      if (!is_mapped(addr) && !servo) unmapped.push_back(addr);
+    for (int unsigned word = 0; word < 1024; word++) begin
+      int unsigned addr = 4 * word + $urandom_range(0, 3);
+      if (!is_mapped(addr)) unmapped.push_back(addr);
     end
+    if (unmapped.size() + addrs.size() != 1024)
+      fail_test($sformatf("%0d unmapped words beside %0d registers", unmapped.size(), addrs.size()));
     foreach (unmapped[i]) begin
-      if (is_mapped(unmapped[i])) fail_test($sformatf("0x%03x is in the map", unmapped[i]));
       expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
       expect_error(1'b1, unmapped[i], 4'hF, "unmapped");
+    end
+    foreach (addrs[i]) begin
+      if (writable[i]) expect_error(1'b1, addrs[i], 4'($urandom_range(0, 14)), "partial");
     end
     for (int strb = 0; strb < 15; strb++) begin
       expect_error(1'b1, nrc_off_sync_pattern(), 4'(strb), "partial");
@@ -127,6 +140,7 @@ class nrc_test_regs_basic extends nrc_test_base;
       expect_error(1'b1, nrc_off_zone_target(strb), 4'(strb), "partial");
     end
     check_all_registers("after refused accesses");
+    $display("registers: %0d mapped, %0d unmapped words refused", addrs.size(), unmapped.size());
 
     // VGA code follows the selected zone
     zone = 9;
@@ -765,6 +779,7 @@ task automatic run_test(virtual nrc_tb_if vif);
   nrc_tb_begin(test_name);
   if ($value$plusargs("max_cycles=%d", limit)) watchdog_cycles = limit;
   test = create_test(test_name);
+  if (test == null) test = create_regs_test(test_name);
   if (test == null) fail_test("unknown test");
   test.run(vif);
 endtask

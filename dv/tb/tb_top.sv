@@ -176,8 +176,8 @@ module tb_top;
   else fail_test("servo TDATA changed while TREADY was low");
 
   IrqIdle_A :
-  assert property (@(posedge pclk) disable iff (!reset_applied) !tb_if.irq)
-  else fail_test("irq_o is high");
+  assert property (@(posedge pclk) disable iff (!reset_applied) !irq_allowed |-> !tb_if.irq)
+  else fail_test("irq_o is high with every interrupt disabled");
 
   // ===========================================================================
   // APB requester rules, which check the driver itself
