@@ -152,6 +152,20 @@ module nrc_cordic
   `NRC_ASSERT(MagnitudeNonNegative_A, !valid_o || (into[Iterations].x >= 0))
   `NRC_ASSERT(MagnitudeFits_A, !valid_o || (into[Iterations].x[Width-1:InWidth+1] == '0))
   `NRC_ASSERT_INIT(LastStageEndsIterations_A, StageEnd[Stages-1] == Iterations)
-  `NRC_ASSERT(ValidAfterStages_A, valid_o == $past(valid_i, Stages))
+  // The valid check looks Stages edges back, so it waits until those edges
+  // are all out of reset.
+`ifndef SYNTHESIS
+  logic [Stages-1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  `NRC_ASSERT(ValidAfterStages_A, !settled_q[Stages-1] || (valid_o == $past(valid_i, Stages)))
+`endif
 
 endmodule
