@@ -292,6 +292,27 @@ register file takes it unregistered, so that the swap lands at edge
 ``w_r + 1``. ``status.sv_result`` and ``status.sv_drop`` are one-cycle
 pulses for each queued and each dropped result.
 
+Servo estimator
+---------------
+
+``nrc_servo`` counts the words of a wedge from the servo-gate rise and keeps
+a window plan sorted by START. Windows alternate between two lane sets in
+START order, so two windows that share a word always use different
+accumulators, and each lane of a word is given to the set whose window holds
+its sample. A low gate closes every window, so a window that runs past its
+wedge ends without a result.
+
+``nrc_servo_mac`` works in four stages: coefficient selection (mark weights
+modulo 16, burst templates modulo P), two products a lane, a three-level
+adder tree per lane set, and the window accumulators. A finished window's
+sums are copied to registers of their own, so the result path starts from a
+flop. ``nrc_servo_out`` passes every result through the CORDIC, marks
+included, so that a mark never overtakes a burst that ended before it. An
+eight-place pending queue holds the window tags while the CORDIC runs. The
+scale by K_PHASE or K_BURST is split in two byte products. The result FIFO
+has four places, the output register being the last, and a result that
+finds it full is counted in SV_DROPS and flags the next result delivered.
+
 Loop gains
 ==========
 
