@@ -146,11 +146,23 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top postcoder_modes``
    * - Overflow of the first packet after a reset
      - ``tb_top overflow_first_packet``
-   * - Reset in mid-traffic, access in the first cycle after it, resets
-       racing a waiting access, APB outputs changing only at clock edges
+   * - Core reset in mid-traffic with both streams idle and the VGA code
+       at 128 until the core leaves reset, pulses of 1, 2 and 8 words
+       mid-sector, access in the first cycle after the core-in-reset flag
+       clears, resets racing a waiting access, APB outputs changing only at
+       clock edges
      - ``tb_top rst_mid_traffic``, ``tb_top rst_apb_race``
-   * - Register reset values, access types, errors
+   * - APB reset alone while sectors are read and registers accessed,
+       sectors delivered as the model says, register file kept, access in
+       the first cycle after it
+     - ``tb_top preset_mid_traffic``
+   * - Register reset values, access types, errors, the model's register
+       map against the C header
      - ``tb_top regs_basic``
+   * - Interrupt flags set by every event and cause, enables, clears, a
+       clear on the edge of a set (PACKET, BAD, SV_RESULT), counters read
+       while they count (PACKETS, BAD_PACKETS, CAUSE_COUNT1 to 3)
+     - ``tb_top regs_irq``
    * - Preamble phase at exactly half a bit
      - ``tb_top half_bit_phase``
    * - Read gate dropped and raised in acquisition

@@ -5,26 +5,6 @@
 /* The path is relative to this file so that the build folder does not matter. */
 #include "../../sw/nrc_regs.h"
 
-/* Fields of the revised map that the header may not define yet */
-#ifndef NRC_FREQ_TOL
-#define NRC_FREQ_TOL                        0x068u
-#endif
-#ifndef NRC_EQ_CTRL
-#define NRC_EQ_CTRL                         0x06Cu
-#endif
-#ifndef NRC_STATUS_LOAD_HELD_SHIFT
-#define NRC_STATUS_LOAD_HELD_SHIFT          8u
-#endif
-#ifndef NRC_STATUS_DELAY_SHIFT
-#define NRC_STATUS_DELAY_SHIFT              12u
-#endif
-#ifndef NRC_ZONE_CFG_RES_COUNT_SHIFT
-#define NRC_ZONE_CFG_RES_COUNT_SHIFT        16u
-#endif
-#ifndef NRC_ZONE_CFG_DELAY_SHIFT
-#define NRC_ZONE_CFG_DELAY_SHIFT            24u
-#endif
-
 /* Verilator builds this file as C++, and DPI needs C linkage. */
 #ifdef __cplusplus
 extern "C" {

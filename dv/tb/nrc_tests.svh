@@ -98,6 +98,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     mapped_registers(addrs, masks, writable);
 
     // reset values
+    check_model_offsets();
     foreach (addrs[i]) env.reg_check(addrs[i], reset_value(addrs[i]), "reset value");
     check_all_registers("model reset value");
     env.reg_check(nrc_off_id(), 32'(nrc_id_value()), "ID against NRC_ID_VALUE");
@@ -387,6 +388,97 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     traffic_done = 1'b1;
   endtask
 
+  // ===========================================================================
+  // Short pulses in mid-sector
+  // ===========================================================================
+  time pclk_period;
+  time clk_period;
+  time clk_origin;
+
+  task measure_clocks();
+    time origin;
+    @(posedge env.vif.pclk);
+    origin = $time;
+    @(posedge env.vif.pclk);
+    pclk_period = $time - origin;
+    @(posedge env.vif.clk);
+    clk_origin = $time;
+    @(posedge env.vif.clk);
+    clk_period = $time - clk_origin;
+  endtask
+
+  // Distance from now to the nearest clk_i edge
+  function time clk_edge_distance();
+    time half = clk_period / 2;
+    time phase = ($time - clk_origin) % half;
+    return (phase < half - phase) ? phase : half - phase;
+  endfunction
+
+  // A rst_ni pulse of width clk_i cycles at phase eighths of a pclk_i cycle
+  // after a pclk_i rise, while a sector is read. ID is then polled back to
+  // back from the first pclk_i cycle. Every poll set up after the sixth
+  // pclk_i rise following the core's exit from reset must succeed, and the
+  // write in the cycle after the first good poll must land.
+  task short_pulse(int width, int phase);
+    string       what = $sformatf("%0d-cycle pulse at %0d/8", width, phase);
+    time         left_reset;
+    time         deadline;
+    logic [31:0] data;
+    logic [31:0] value = 32'($urandom) & 32'h3FF;
+    bit          err;
+    int          polls = 0;
+    bit          watched = 1'b0;
+
+    env.wait_quiet();
+    program_datapath();
+    program_zone(0);
+    write_zone_vga(0, 129 + phase);
+    void'(good_sector());
+    while (env.scoreboard.beats_compared < 20) env.wait_words(1);
+
+    @(posedge env.vif.pclk);
+    #(phase * pclk_period / 8);
+    if (clk_edge_distance() < 50ps) #100ps;
+    if (env.vif.vga_code != 8'(129 + phase))
+      fail_test($sformatf("%s: vga_code_o is %0d before the pulse", what, env.vif.vga_code));
+    env.core_reset_assert();
+    fork
+      begin
+        watch_core_reset(what);
+        watched = 1'b1;
+      end
+    join_none
+    #(width * clk_period);
+    plans.delete();
+    packets_checked = 0;
+    env.scoreboard.packets.delete();
+    env.core_reset_release_now();
+    left_reset = clk_origin + (($time - clk_origin) / clk_period + 2) * clk_period;
+    deadline = left_reset + 6 * pclk_period;
+
+    @(negedge env.vif.pclk);
+    forever begin
+      time setup_edge = $time + pclk_period / 2;
+      env.apb.transfer(1'b0, 12'(nrc_off_id()), '0, 4'h0, data, err, 1'b1);
+      polls++;
+      @(negedge env.vif.pclk);
+      if (!err) break;
+      if (data !== '0) fail_test($sformatf("%s: refused poll gave PRDATA 0x%08x", what, data));
+      if (setup_edge > deadline)
+        fail_test($sformatf("%s: poll %0d refused after the flag must have cleared", what, polls));
+    end
+    if (data !== 32'(nrc_id_value())) fail_test($sformatf("%s: ID reads 0x%08x", what, data));
+    env.apb.transfer(1'b1, 12'(nrc_off_eq_tap(9)), value, 4'hF, data, err, 1'b1);
+    if (err) fail_test($sformatf("%s: write in the cycle after the first good poll refused", what));
+    env.model.reg_write(nrc_off_eq_tap(9), value);
+    if (!watched) fail_test($sformatf("%s: the outputs were not watched to the end", what));
+    zone_setup[0].vga = 128;
+    check_all_registers(what);
+    if (polls > most_polls) most_polls = polls;
+  endtask
+
+  int most_polls;
+
   virtual task body();
     time         fall_time;
     time         rise_time;
@@ -399,12 +491,19 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     int          served = 0;
     int          refused = 0;
     int          refused_writes = 0;
+    bit          watched;
 
     load_case("eq_pr4_d20.txt");
     gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
     sector_bits = 8192;
     program_datapath();
     program_zone(0);
+
+    // a VGA code away from its reset value, so that the reset must move it
+    write_zone_vga(0, 132);
+    env.wait_words(16);
+    if (env.vif.vga_code != 8'd132)
+      fail_test($sformatf("vga_code_o is %0d before the reset", env.vif.vga_code));
 
     // traffic during the sector
     void'(good_sector());
@@ -419,6 +518,13 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     #1377ps;
     env.core_reset_assert();
     fall_time = $time;
+    watched = 1'b0;
+    fork
+      begin
+        watch_core_reset("rst_ni in mid-traffic");
+        watched = 1'b1;
+      end
+    join_none
     repeat (4) @(posedge env.vif.pclk);
     settled_time   = $time;
     writes_allowed = 1'b1;
@@ -477,6 +583,8 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     end
     if (!cleared) fail_test("no APB access succeeded after reset");
     $display("APB: poll %0d of %0d after the release was the first to succeed", first_good, polls);
+    if (!watched) fail_test("the outputs were not watched until the core left reset");
+    zone_setup[0].vga = 128;
 
     // refused writes left no trace, and a clean sector passes
     check_all_registers("after reset");
@@ -486,6 +594,264 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     program_zone(0);
     void'(good_sector());
     finish_plans();
+
+    measure_clocks();
+    foreach (pulse_widths[w]) begin
+      for (int phase = 0; phase < 8; phase += 2) short_pulse(pulse_widths[w], phase + w % 2);
+    end
+    $display("short pulses: first good poll at most the %0d-th", most_polls);
+    env.wait_quiet();
+    program_datapath();
+    program_zone(0);
+    void'(good_sector());
+    finish_plans();
+  endtask
+
+  int pulse_widths[3] = '{1, 2, 8};
+
+endclass
+
+// =============================================================================
+// APB reset alone in mid-traffic
+// =============================================================================
+class nrc_test_preset_mid_traffic extends nrc_test_base;
+
+  localparam int Sectors = 4;
+  localparam int SyncEdges = 2;
+
+  typedef struct {
+    bit          write;
+    int unsigned addr;
+    logic [31:0] value;
+    logic [31:0] data;
+    bit          err;
+    bit          abandoned;
+    bit          first_cycle;
+    time         begin_time;
+    time         end_time;
+  } access_t;
+
+  time         pclk_period;
+  int unsigned spare;
+  logic [ 7:0] vga_code;
+
+  // traffic and the windows in which preset_ni acted
+  bit          traffic_on;
+  bit          traffic_paused;
+  bit          traffic_busy;
+  bit          own_busy;
+  access_t     accesses       [$];
+  time         falls          [$];
+  time         settles        [$];
+
+  function logic [31:0] fresh_step();
+    return 32'h0040_0000 | (32'($urandom) & 32'h003F_FFFF);
+  endfunction
+
+  task run_access(bit write, int unsigned addr, bit first_cycle = 1'b0);
+    access_t access;
+    access.write       = write;
+    access.addr        = addr;
+    access.value       = write ? fresh_step() : '0;
+    access.first_cycle = first_cycle;
+    access.begin_time  = $time;
+    env.apb.transfer(write, 12'(addr), access.value, 4'hF, access.data, access.err, first_cycle);
+    access.end_time  = $time;
+    access.abandoned = env.apb.last_abandoned;
+    accesses.push_back(access);
+  endtask
+
+  // Reads of fixed registers and writes of fresh steps to an unused zone,
+  // back to back
+  task traffic();
+    int unsigned reads[4];
+    int          turn = 0;
+    reads = '{nrc_off_id(), nrc_off_ctrl(), nrc_off_sector_bits(), spare};
+    while (traffic_on) begin
+      if (traffic_paused) begin
+        @(negedge env.vif.pclk);
+        continue;
+      end
+      traffic_busy = 1'b1;
+      if (turn % 3 == 2) run_access(1'b1, spare);
+      else run_access(1'b0, reads[turn%4]);
+      traffic_busy = 1'b0;
+      turn++;
+    end
+  endtask
+
+  task pause_traffic();
+    traffic_paused = 1'b1;
+    while (traffic_busy) @(negedge env.vif.pclk);
+  endtask
+
+  // While preset_ni is low the completer accepts nothing, and the word-clock
+  // side keeps vga_code_o.
+  task watch_apb_reset();
+    while (!env.vif.preset_n) begin
+      @(posedge env.vif.pclk or posedge env.vif.preset_n);
+      #100ps;
+      if (env.vif.preset_n) break;
+      if (env.vif.pready !== 1'b0) fail_test("PREADY high while preset_ni is low");
+      if (env.vif.vga_code !== vga_code)
+        fail_test($sformatf("vga_code_o is %0d under the APB reset", env.vif.vga_code));
+    end
+  endtask
+
+  // One preset_ni pulse, then an access in the first pclk_i cycle after it.
+  // A pulse shorter than a pclk_i cycle is placed over the falling edge at
+  // which the driver samples an access of its own, so that the driver
+  // abandons it.
+  task pulse(time width, bit short_pulse, bit write_after);
+    time settle;
+    if (short_pulse) begin
+      pause_traffic();
+      own_busy = 1'b1;
+      fork
+        begin
+          run_access(1'b1, spare);
+          own_busy = 1'b0;
+        end
+      join_none
+      do @(posedge env.vif.pclk); while (!(env.vif.psel && env.vif.penable));
+      #(pclk_period / 3);
+    end else begin
+      #($urandom_range(0, int'(pclk_period / 1ps)) * 1ps);
+    end
+
+    env.vif.preset_n = 1'b0;
+    falls.push_back($time);
+    fork
+      watch_apb_reset();
+    join_none
+    #(width);
+    pause_traffic();
+    env.vif.preset_n = 1'b1;
+    wait (!own_busy);
+
+    // the logic leaves reset on the second pclk_i rise
+    @(negedge env.vif.pclk);
+    settle = $time + (2 * SyncEdges - 1) * pclk_period / 2;
+    settles.push_back(settle);
+    run_access(write_after, write_after ? spare : nrc_off_ctrl(), 1'b1);
+    if (write_after) begin
+      @(negedge env.vif.pclk);
+      run_access(1'b0, spare, 1'b1);
+    end
+    traffic_paused = 1'b0;
+  endtask
+
+  // An access is clear of a pulse when it completed before the fall or
+  // began after the logic left reset.
+  function bit disturbed(access_t access);
+    foreach (falls[i]) begin
+      if (access.end_time - 100ps >= falls[i] && access.begin_time < settles[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  static function bit written(logic [31:0] candidates[$], logic [31:0] data);
+    foreach (candidates[i]) if (candidates[i] === data) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Accesses in order. The spare register may hold any value that a
+  // disturbed write left, but only whole values.
+  task judge_accesses();
+    logic [31:0] candidates[$];
+    logic [31:0] data;
+    bit          err;
+    int          clear = 0;
+    int          unclear = 0;
+    int          abandoned = 0;
+
+    candidates.push_back(env.model.reg_read(spare));
+    foreach (accesses[i]) begin
+      access_t access = accesses[i];
+      string   where = $sformatf("access %0d to 0x%03x", i, access.addr);
+      bit      strict = access.first_cycle || !disturbed(access);
+
+      if (access.abandoned) abandoned++;
+      if (!strict) begin
+        unclear++;
+        if (access.write) candidates.push_back(access.value);
+        continue;
+      end
+      clear++;
+      if (access.err) fail_test({where, ": PSLVERR clear of the APB resets"});
+      if (access.write) begin
+        candidates = '{access.value};
+      end else if (access.addr == spare) begin
+        if (!written(candidates, access.data))
+          fail_test($sformatf("%s: 0x%08x, not a value that was written", where, access.data));
+        candidates = '{access.data};
+      end else if (access.data !== env.model.reg_read(access.addr)) begin
+        fail_test($sformatf("%s: 0x%08x, expected 0x%08x", where, access.data,
+                            env.model.reg_read(access.addr)));
+      end
+    end
+
+    env.reg_read(spare, data);
+    if (!written(candidates, data))
+      fail_test($sformatf("ZONE_STEP%0d reads 0x%08x, not a value that was written", zone_spare(),
+                          data));
+    env.model.reg_write(spare, data);
+    $display("APB: %0d accesses clear of the resets, %0d disturbed, %0d abandoned", clear,
+             unclear, abandoned);
+    if (abandoned == 0) fail_test("no access was abandoned by preset_ni");
+  endtask
+
+  function int zone_spare();
+    return 13;
+  endfunction
+
+  virtual task body();
+    time widths[$];
+
+    load_case("eq_pr4_d20.txt");
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 4096;
+    program_datapath();
+    program_zone(0);
+    spare = nrc_off_zone_step(zone_spare());
+
+    @(posedge env.vif.pclk);
+    pclk_period = $time;
+    @(posedge env.vif.pclk);
+    pclk_period = $time - pclk_period;
+
+    vga_code = 8'd132;
+    write_zone_vga(0, vga_code);
+    env.wait_words(16);
+    if (env.vif.vga_code != vga_code)
+      fail_test($sformatf("vga_code_o is %0d before the resets", env.vif.vga_code));
+
+    // sectors, with reads and writes running throughout
+    repeat (Sectors) void'(good_sector());
+    traffic_on = 1'b1;
+    fork
+      traffic();
+    join_none
+    while (env.scoreboard.beats_compared < 40) env.wait_words(1);
+
+    // short, a few cycles, long, at random pclk_i phases
+    widths = '{pclk_period * 2 / 5, 2 * pclk_period + 1234ps, 3 * pclk_period + 2345ps,
+               6 * pclk_period + 777ps, 40 * pclk_period + 3100ps};
+    foreach (widths[i]) begin
+      pulse(widths[i], i == 0, i % 2 == 1);
+      env.wait_words(300);
+      if (env.vif.vga_code != vga_code) fail_test("vga_code_o changed after an APB reset");
+    end
+    if (env.scoreboard.packets.size() >= Sectors)
+      fail_test("the sectors ended before the last APB reset");
+
+    // every sector exactly as the model and the medium say
+    finish_plans(1'b0);
+    traffic_on = 1'b0;
+    pause_traffic();
+    judge_accesses();
+    check_packet_counters();
+    check_all_registers("after the APB resets");
   endtask
 
 endclass
@@ -639,6 +1005,7 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_overflow               overflow;
   nrc_test_tready_low_two_packets tready_low;
   nrc_test_rst_mid_traffic        rst_mid_traffic;
+  nrc_test_preset_mid_traffic     preset_mid_traffic;
   nrc_test_sync_window            sync_window;
   nrc_test_read_gate_early        read_gate_early;
   nrc_test_rst_apb_race           rst_apb_race;
@@ -687,6 +1054,10 @@ function automatic nrc_test_base create_test(string name);
     "rst_mid_traffic": begin
       rst_mid_traffic = new();
       return rst_mid_traffic;
+    end
+    "preset_mid_traffic": begin
+      preset_mid_traffic = new();
+      return preset_mid_traffic;
     end
     "sync_window": begin
       sync_window = new();

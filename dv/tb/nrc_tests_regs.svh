@@ -34,6 +34,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
   string       arm_what;
 
   int unsigned irq_enable;
+  int unsigned saved_window_high;
 
   // ===========================================================================
   // Clocks and ports
@@ -143,6 +144,48 @@ class nrc_test_regs_irq extends nrc_servo_test;
   endtask
 
   // ===========================================================================
+  // Gates over a quiet medium
+  // ===========================================================================
+  // No preamble is found on a quiet medium, so no mark is ever considered
+  // and the cause follows from the gate length alone. A gate that ends
+  // before B + HI + L gives READ_EARLY. A preamble timeout in a slot before
+  // the gate event gives NO_PREAMBLE, whatever the window, and only a gate
+  // that outlasts the window and ends before the timeout gives SYNC_MISS.
+  function longint window_words();
+    return longint'($ceil(real'(window_high + sync_length) * samples_per_bit / 8.0));
+  endfunction
+
+  // Gate length whose end word reaches the slot of the timeout
+  function longint timeout_words();
+    int window = zone_setup[zone].win32 ? 32 : 16;
+    int windows = (pre_timeout == 0) ? 1 : pre_timeout;
+    return longint'(windows) * window / 8 + 12 - zone_setup[zone].delay;
+  endfunction
+
+  function longint early_gate_words();
+    return window_words() / 2;
+  endfunction
+
+  function longint miss_gate_words();
+    if (timeout_words() - window_words() < 24)
+      fail_test($sformatf("no room for SYNC_MISS between word %0d and the timeout at %0d",
+                          window_words(), timeout_words()));
+    return (window_words() + timeout_words()) / 2;
+  endfunction
+
+  function longint no_preamble_gate_words();
+    return timeout_words() + 24;
+  endfunction
+
+  // SYNC_WIN.HI is narrowed for the empty gates, because the reset window
+  // of 256 bits leaves too little room before a timeout of 32 windows.
+  task narrow_window(bit narrow);
+    env.wait_quiet();
+    window_high = narrow ? window_low + 64 : saved_window_high;
+    program_sync();
+  endtask
+
+  // ===========================================================================
   // Packet events
   // ===========================================================================
   function nrc_sector_plan sector(nrc_expect_e expect_kind);
@@ -160,8 +203,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
     arm_what = what;
     arm_end  = 1'b1;
     case (expect_kind)
-      ExpectReadEarly:  void'(empty_gate(ExpectReadEarly, 20));
-      ExpectSyncMiss:   void'(empty_gate(ExpectSyncMiss, 100));
+      ExpectReadEarly:  void'(empty_gate(ExpectReadEarly, early_gate_words()));
+      ExpectSyncMiss:   void'(empty_gate(ExpectSyncMiss, miss_gate_words()));
+      ExpectNoPreamble: void'(empty_gate(ExpectNoPreamble, no_preamble_gate_words()));
       ExpectServoEarly: begin
         plan = sector(ExpectServoEarly);
         schedule(plan, plan.data_offset + 600, 1'b1);
@@ -257,7 +301,15 @@ class nrc_test_regs_irq extends nrc_servo_test;
     ready_low = 1'b0;
     env.wait_words(20);
     clear_flags(32'h3F, "SV_DROP");
+
+    // the drops are known to the monitor only once a later result carries
+    // DROPPED
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
+    write_window(0, 8, MarkTaps);
+    rise = add_wedge(6);
+    place_mark(rise, 8, 0.1);
+    env.wait_quiet(40);
+    clear_flags(32'h3F, "after the drops");
     finish_servo(4);
   endtask
 
@@ -342,25 +394,102 @@ class nrc_test_regs_irq extends nrc_servo_test;
     check_irq_registers("after the clear race");
   endtask
 
+  // A READ_EARLY attempt sets PACKET and BAD on one edge, after the gate
+  // fall was captured and no later than the edge that accepts its last
+  // beat. A clear of both is swept across that span with the same rules as
+  // the servo race, and both flags must always agree.
+  task packet_clear_race();
+    logic [31:0] flags = irq_bit(IrqPacket) | irq_bit(IrqBad);
+    int          kept = 0;
+    int          cleared = 0;
+
+    env.wait_quiet();
+    set_enable(flags, "packet race");
+    for (int i = 0; i < RaceSteps; i++) begin
+      string          what = $sformatf("packet clear race step %0d", i);
+      nrc_sector_plan plan;
+      time            fall_capture;
+      time            launch;
+      time            setup_edge;
+      time            end_edge;
+      time            beat;
+      int             ends_before = end_edges.size();
+      bit             err;
+      logic    [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      plan = empty_gate(ExpectReadEarly, early_gate_words());
+      fall_capture = word_edge(plan.gate_end);
+
+      // launch from 10 clk cycles ahead of the fall to 80 after it
+      launch = fall_capture - 10 * clk_period + i * (90 * clk_period) / RaceSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), flags, err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      finish_plans();
+      if (end_edges.size() != ends_before + 1) fail_test({what, ": no last beat"});
+      beat = end_edges[$];
+      env.reg_read(nrc_off_irq_status(), data);
+      if ((data & flags) != 0 && (data & flags) != flags)
+        fail_test($sformatf("%s: IRQ_STATUS 0x%02x, PACKET and BAD differ", what, data));
+      if (data & flags) begin
+        kept++;
+        if (setup_edge >= beat)
+          fail_test($sformatf("%s: flags set by a packet %0t before the clear's setup edge", what,
+                              setup_edge - beat));
+      end else begin
+        cleared++;
+        if (end_edge < fall_capture)
+          fail_test($sformatf("%s: the packet after a clear done %0t before the gate fell was lost",
+                              what, fall_capture - end_edge));
+      end
+      if (env.vif.irq !== ((data & flags) != 0))
+        fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test($sformatf("packet clear race: %0d kept and %0d cleared, the sweep missed the set",
+                          kept, cleared));
+    $display("packet clear race: %0d kept, %0d cleared", kept, cleared);
+
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the packet clear race");
+    set_enable('0, "after the packet clear race");
+  endtask
+
   // ===========================================================================
   // Counters read while they count
   // ===========================================================================
-  // A train of short attempts ends READ_EARLY and SYNC_MISS packets while
-  // CAUSE_COUNT2, CAUSE_COUNT3 and PACKETS are read back to back. The
-  // increment of a packet is at or before the edge that accepts its last
-  // beat, and at most the eight places of the buffer can hold counted
-  // packets that have not left.
+  // A train of short attempts ends READ_EARLY, SYNC_MISS and NO_PREAMBLE
+  // packets while CAUSE_COUNT1 to CAUSE_COUNT3, PACKETS and BAD_PACKETS are
+  // read back to back. The increment of a packet is at or before the edge
+  // that accepts its last beat, and at most the eight places of the buffer
+  // can hold counted packets that have not left.
   task counter_race();
+    localparam int AnyCause = -1;
+    localparam int BadCause = -2;
+    localparam int Counters = 5;
+
     nrc_timed_access_t reads       [$];
-    int unsigned       registers   [3];
-    int                causes      [3] = '{2, 3, -1};
-    int unsigned       base        [3];
-    logic       [31:0] previous    [3];
+    int unsigned       registers   [Counters];
+    int                causes      [Counters] = '{1, 2, 3, AnyCause, BadCause};
+    int unsigned       base        [Counters];
+    logic       [31:0] previous    [Counters];
     int                first_end = end_edges.size();
     bit                train_done = 1'b0;
     int                attempts = 0;
+    int                straddled = 0;
 
-    registers = '{nrc_off_cause_count(2), nrc_off_cause_count(3), nrc_off_packets()};
+    registers = '{
+        nrc_off_cause_count(1),
+        nrc_off_cause_count(2),
+        nrc_off_cause_count(3),
+        nrc_off_packets(),
+        nrc_off_bad_packets()
+    };
     env.wait_quiet();
     foreach (registers[r]) begin
       base[r] = env.model.reg_read(registers[r]);
@@ -368,9 +497,12 @@ class nrc_test_regs_irq extends nrc_servo_test;
       previous[r] = base[r];
     end
 
-    for (int i = 0; i < 24; i++) begin
-      if (i % 3 == 2) void'(empty_gate(ExpectSyncMiss, 100));
-      else void'(empty_gate(ExpectReadEarly, 20 + i % 5));
+    for (int i = 0; i < 30; i++) begin
+      case (i % 5)
+        2:       void'(empty_gate(ExpectSyncMiss, miss_gate_words() + i % 3));
+        4:       void'(empty_gate(ExpectNoPreamble, no_preamble_gate_words() + i % 3));
+        default: void'(empty_gate(ExpectReadEarly, early_gate_words() + i % 5));
+      endcase
       attempts++;
     end
 
@@ -379,7 +511,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
         int turn = 0;
         while (!train_done) begin
           nrc_timed_access_t access;
-          access.addr = registers[turn%3];
+          access.addr = registers[turn%Counters];
           env.apb.read(12'(access.addr), access.data, access.err);
           access.end_edge   = $time - 100ps;
           access.setup_edge = access.end_edge - (env.apb.last_wait + 1) * pclk_period;
@@ -395,24 +527,27 @@ class nrc_test_regs_irq extends nrc_servo_test;
 
     foreach (reads[i]) begin
       nrc_timed_access_t access = reads[i];
-      int                r = i % 3;
-      int unsigned       before = base[r];
+      int                r = i % Counters;
+      int unsigned       at_setup = base[r];
       int unsigned       by_end = base[r];
       string             what = $sformatf("read %0d of 0x%03x", i, access.addr);
       if (access.err) fail_test({what, ": PSLVERR"});
       for (int k = first_end; k < end_edges.size(); k++) begin
+        if (causes[r] == BadCause && end_causes[k] == 0) continue;
         if (causes[r] >= 0 && end_causes[k] != causes[r]) continue;
-        if (end_edges[k] < access.setup_edge) before++;
+        if (end_edges[k] < access.setup_edge) at_setup++;
         if (end_edges[k] <= access.end_edge) by_end++;
       end
-      if (access.data < before || access.data > by_end + BufferPlaces)
+      if (access.data < at_setup || access.data > by_end + BufferPlaces)
         fail_test($sformatf("%s: %0d, with %0d counted before its setup and %0d by its end", what,
-                            access.data, before, by_end));
+                            access.data, at_setup, by_end));
       if (access.data < previous[r])
         fail_test($sformatf("%s: %0d after %0d", what, access.data, previous[r]));
       previous[r] = access.data;
+      if (by_end != at_setup) straddled++;
     end
-    $display("counter race: %0d reads over %0d attempts", reads.size(), attempts);
+    $display("counter race: %0d reads over %0d attempts, %0d with a last beat during the read",
+             reads.size(), attempts, straddled);
     check_irq_registers("after the counter race");
     env.reg_write(nrc_off_irq_status(), 32'h3F);
   endtask
@@ -426,7 +561,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     time fall;
 
     set_enable(irq_bit(IrqPacket) | irq_bit(IrqBad), "resets");
-    void'(empty_gate(ExpectReadEarly, 20));
+    void'(empty_gate(ExpectReadEarly, early_gate_words()));
     finish_plans();
     check_irq_registers("before the resets");
     if (!env.vif.irq) fail_test("irq_o low before the resets");
@@ -472,12 +607,17 @@ class nrc_test_regs_irq extends nrc_servo_test;
     setup_loops();
     sector_bits = 2048;
     program_sync();
+    saved_window_high = window_high;
     select_loop_zone(0);
     check_irq_registers("after reset");
 
     packet_event(IrqPacket, ExpectGood, "PACKET");
+    narrow_window(1'b1);
     packet_event(IrqBad, ExpectReadEarly, "BAD, READ_EARLY");
     packet_event(IrqBad, ExpectSyncMiss, "BAD, SYNC_MISS");
+    packet_event(IrqBad, ExpectNoPreamble, "BAD, NO_PREAMBLE");
+    packet_clear_race();
+    narrow_window(1'b0);
     packet_event(IrqBad, ExpectServoEarly, "BAD, SERVO_EARLY");
     packet_event(IrqLock, ExpectLossOfLock, "LOCK");
     overflow_event();
@@ -486,6 +626,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     activate_bank(1, phase_k, burst_k);
     servo_events();
     clear_race();
+    narrow_window(1'b1);
     counter_race();
     resets();
   endtask
