@@ -928,11 +928,16 @@ class nrc_test_base;
     forever begin
       bit released;
       if (env.vif.tvalid !== 1'b0 || env.vif.servo_tvalid !== 1'b0)
-        fail_test($sformatf("%s: TVALID %b and servo TVALID %b %0d edges into the reset", what,
-                            env.vif.tvalid, env.vif.servo_tvalid, edges));
+        fail_test($sformatf(
+                  "%s: TVALID %b and servo TVALID %b %0d edges into the reset",
+                  what,
+                  env.vif.tvalid,
+                  env.vif.servo_tvalid,
+                  edges
+                  ));
       if (env.vif.vga_code !== 8'd128)
-        fail_test($sformatf("%s: vga_code_o is %0d %0d edges into the reset", what,
-                            env.vif.vga_code, edges));
+        fail_test($sformatf(
+                  "%s: vga_code_o is %0d %0d edges into the reset", what, env.vif.vga_code, edges));
       if (rises == 2) break;
       env.vif.servo_tready = 1'($urandom);
       @(posedge env.vif.clk);
@@ -949,49 +954,124 @@ class nrc_test_base;
   // registers through it, so it is held against the C header here.
   function void check_model_offsets();
     int unsigned header[$];
-    int unsigned model[$];
+    int unsigned model [$];
     header = '{
-        nrc_off_id(), nrc_off_ctrl(), nrc_off_phase_preset(), nrc_off_dc_ctrl(),
-        nrc_off_target(), nrc_off_sync_pattern(), nrc_off_sync_ctrl(), nrc_off_sync_win(),
-        nrc_off_sector_bits(), nrc_off_split_bits(), nrc_off_acq_bits(),
-        nrc_off_pre_timeout(), nrc_off_agc_gain(), nrc_off_lock_words(),
-        nrc_off_lock_thresh(), nrc_off_phase_adj(), nrc_off_eq_tap(0), nrc_off_freq_tol(),
-        nrc_off_eq_ctrl(), nrc_off_status(), nrc_off_nco_step(), nrc_off_vga_dc(),
-        nrc_off_freq_int(), nrc_off_packets(), nrc_off_bad_packets(), nrc_off_load_phase(),
-        nrc_off_load_mag(), nrc_off_irq_status(), nrc_off_irq_enable(),
-        nrc_off_cause_count(1), nrc_off_sv_ctrl(), nrc_off_sv_drops(), nrc_off_sv_mark(0),
-        nrc_off_sv_burst(0), nrc_off_sv_period(), nrc_off_sv_phase_k(), nrc_off_sv_burst_k(),
-        nrc_off_zone_step(0), nrc_off_zone_cfg(0), nrc_off_zone_tone(0), nrc_off_zone_acq(0),
-        nrc_off_zone_trk(0), nrc_off_zone_thresh(0), nrc_off_zone_target(0),
-        nrc_off_sv_weight(0), nrc_off_sv_template(0),
-        nrc_off_zone_step(1) - nrc_off_zone_step(0), nrc_off_eq_tap(1) - nrc_off_eq_tap(0),
-        nrc_off_cause_count(2) - nrc_off_cause_count(1), nrc_off_sv_mark(1) - nrc_off_sv_mark(0),
-        nrc_off_sv_burst(1) - nrc_off_sv_burst(0), nrc_off_sv_weight(1) - nrc_off_sv_weight(0),
-        nrc_off_sv_template(1) - nrc_off_sv_template(0), nrc_id_value()
+        nrc_off_id(),
+        nrc_off_ctrl(),
+        nrc_off_phase_preset(),
+        nrc_off_dc_ctrl(),
+        nrc_off_target(),
+        nrc_off_sync_pattern(),
+        nrc_off_sync_ctrl(),
+        nrc_off_sync_win(),
+        nrc_off_sector_bits(),
+        nrc_off_split_bits(),
+        nrc_off_acq_bits(),
+        nrc_off_pre_timeout(),
+        nrc_off_agc_gain(),
+        nrc_off_lock_words(),
+        nrc_off_lock_thresh(),
+        nrc_off_phase_adj(),
+        nrc_off_eq_tap(0),
+        nrc_off_freq_tol(),
+        nrc_off_eq_ctrl(),
+        nrc_off_status(),
+        nrc_off_nco_step(),
+        nrc_off_vga_dc(),
+        nrc_off_freq_int(),
+        nrc_off_packets(),
+        nrc_off_bad_packets(),
+        nrc_off_load_phase(),
+        nrc_off_load_mag(),
+        nrc_off_irq_status(),
+        nrc_off_irq_enable(),
+        nrc_off_cause_count(1),
+        nrc_off_sv_ctrl(),
+        nrc_off_sv_drops(),
+        nrc_off_sv_mark(0),
+        nrc_off_sv_burst(0),
+        nrc_off_sv_period(),
+        nrc_off_sv_phase_k(),
+        nrc_off_sv_burst_k(),
+        nrc_off_zone_step(0),
+        nrc_off_zone_cfg(0),
+        nrc_off_zone_tone(0),
+        nrc_off_zone_acq(0),
+        nrc_off_zone_trk(0),
+        nrc_off_zone_thresh(0),
+        nrc_off_zone_target(0),
+        nrc_off_sv_weight(0),
+        nrc_off_sv_template(0),
+        nrc_off_zone_step(1) - nrc_off_zone_step(0),
+        nrc_off_eq_tap(1) - nrc_off_eq_tap(0),
+        nrc_off_cause_count(2) - nrc_off_cause_count(1),
+        nrc_off_sv_mark(1) - nrc_off_sv_mark(0),
+        nrc_off_sv_burst(1) - nrc_off_sv_burst(0),
+        nrc_off_sv_weight(1) - nrc_off_sv_weight(0),
+        nrc_off_sv_template(1) - nrc_off_sv_template(0),
+        nrc_id_value()
     };
     model = '{
-        AddrId, AddrCtrl, AddrPhasePreset, AddrDcCtrl,
-        AddrTarget, AddrSyncPattern, AddrSyncCtrl, AddrSyncWin,
-        AddrSectorBits, AddrSplitBits, AddrAcqBits,
-        AddrPreTimeout, AddrAgcGain, AddrLockWords,
-        AddrLockThresh, AddrPhaseAdj, AddrEqTap, AddrFreqTol,
-        AddrEqCtrl, AddrStatus, AddrNcoStep, AddrVgaDc,
-        AddrFreqInt, AddrPackets, AddrBadPackets, AddrLoadPhase,
-        AddrLoadMag, AddrIrqStatus, AddrIrqEnable,
-        AddrCauseCount, AddrSvCtrl, AddrSvDrops, AddrSvMark,
-        AddrSvBurst, AddrSvPeriod, AddrSvPhaseK, AddrSvBurstK,
-        AddrZoneStep, AddrZoneCfg, AddrZoneTone, AddrZoneAcq,
-        AddrZoneTrk, AddrZoneThresh, AddrZoneTarget,
-        AddrSvWeight, AddrSvTemplate,
-        ZoneStride, 4,
-        4, 4,
-        4, 4,
-        4, IdValue
+        AddrId,
+        AddrCtrl,
+        AddrPhasePreset,
+        AddrDcCtrl,
+        AddrTarget,
+        AddrSyncPattern,
+        AddrSyncCtrl,
+        AddrSyncWin,
+        AddrSectorBits,
+        AddrSplitBits,
+        AddrAcqBits,
+        AddrPreTimeout,
+        AddrAgcGain,
+        AddrLockWords,
+        AddrLockThresh,
+        AddrPhaseAdj,
+        AddrEqTap,
+        AddrFreqTol,
+        AddrEqCtrl,
+        AddrStatus,
+        AddrNcoStep,
+        AddrVgaDc,
+        AddrFreqInt,
+        AddrPackets,
+        AddrBadPackets,
+        AddrLoadPhase,
+        AddrLoadMag,
+        AddrIrqStatus,
+        AddrIrqEnable,
+        AddrCauseCount,
+        AddrSvCtrl,
+        AddrSvDrops,
+        AddrSvMark,
+        AddrSvBurst,
+        AddrSvPeriod,
+        AddrSvPhaseK,
+        AddrSvBurstK,
+        AddrZoneStep,
+        AddrZoneCfg,
+        AddrZoneTone,
+        AddrZoneAcq,
+        AddrZoneTrk,
+        AddrZoneThresh,
+        AddrZoneTarget,
+        AddrSvWeight,
+        AddrSvTemplate,
+        ZoneStride,
+        4,
+        4,
+        4,
+        4,
+        4,
+        4,
+        IdValue
     };
     foreach (header[i]) begin
       if (header[i] != model[i])
-        fail_test($sformatf("model map entry %0d is 0x%03x, the header gives 0x%03x", i, model[i],
-                            header[i]));
+        fail_test($sformatf(
+                  "model map entry %0d is 0x%03x, the header gives 0x%03x", i, model[i], header[i]
+                  ));
     end
   endfunction
 

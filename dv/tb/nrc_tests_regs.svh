@@ -24,9 +24,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
   time         pclk_period;
 
   // accepting edges of last beats and servo beats, as seen at the ports
-  time         end_edges        [$];
-  int          end_causes       [$];
-  time         servo_edges      [$];
+  time         end_edges         [$];
+  int          end_causes        [$];
+  time         servo_edges       [$];
 
   // the next last beat or servo beat must raise irq_o
   bit          arm_end;
@@ -90,8 +90,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
     repeat (SyncEdges) @(posedge env.vif.pclk);
     #100ps;
     if (env.vif.irq !== level)
-      fail_test($sformatf("%s: irq_o is %b three pclk_i edges after the change", what,
-                          env.vif.irq));
+      fail_test($sformatf("%s: irq_o is %b three pclk_i edges after the change", what, env.vif.irq
+                ));
   endtask
 
   // Capture edge of word w, from a point just after a falling clk edge
@@ -131,16 +131,26 @@ class nrc_test_regs_irq extends nrc_servo_test;
     logic [31:0] data;
     env.reg_read(nrc_off_irq_status(), data);
     if ((data & ~ignored) !== (env.model.reg_read(nrc_off_irq_status()) & ~ignored))
-      fail_test($sformatf("%s: IRQ_STATUS 0x%02x, expected 0x%02x", what, data,
-                          env.model.reg_read(nrc_off_irq_status())));
-    env.reg_check(nrc_off_irq_enable(), env.model.reg_read(nrc_off_irq_enable()),
-                  {what, ", IRQ_ENABLE"});
+      fail_test($sformatf(
+                "%s: IRQ_STATUS 0x%02x, expected 0x%02x",
+                what,
+                data,
+                env.model.reg_read(
+                    nrc_off_irq_status()
+                )
+                ));
+    env.reg_check(nrc_off_irq_enable(), env.model.reg_read(nrc_off_irq_enable()), {
+                  what, ", IRQ_ENABLE"});
     for (int c = 1; c <= 6; c++)
-      env.reg_check(nrc_off_cause_count(c), env.model.reg_read(nrc_off_cause_count(c)),
-                    $sformatf("%s, CAUSE_COUNT%0d", what, c));
+      env.reg_check(nrc_off_cause_count(c), env.model.reg_read(nrc_off_cause_count(c)), $sformatf(
+                    "%s, CAUSE_COUNT%0d", what, c));
+    env.reg_check(nrc_off_packets(), env.model.reg_read(nrc_off_packets()), {what, ", PACKETS"});
+    env.reg_check(nrc_off_bad_packets(), env.model.reg_read(nrc_off_bad_packets()), {
+                  what, ", BAD_PACKETS"});
     if (env.vif.irq !== env.model.irq_line())
-      fail_test($sformatf("%s: irq_o is %b with flags 0x%02x enabled 0x%02x", what, env.vif.irq,
-                          data, irq_enable));
+      fail_test(
+          $sformatf(
+          "%s: irq_o is %b with flags 0x%02x enabled 0x%02x", what, env.vif.irq, data, irq_enable));
   endtask
 
   // ===========================================================================
@@ -168,8 +178,11 @@ class nrc_test_regs_irq extends nrc_servo_test;
 
   function longint miss_gate_words();
     if (timeout_words() - window_words() < 24)
-      fail_test($sformatf("no room for SYNC_MISS between word %0d and the timeout at %0d",
-                          window_words(), timeout_words()));
+      fail_test($sformatf(
+                "no room for SYNC_MISS between word %0d and the timeout at %0d",
+                window_words(),
+                timeout_words()
+                ));
     return (window_words() + timeout_words()) / 2;
   endfunction
 
@@ -203,8 +216,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
     arm_what = what;
     arm_end  = 1'b1;
     case (expect_kind)
-      ExpectReadEarly:  void'(empty_gate(ExpectReadEarly, early_gate_words()));
-      ExpectSyncMiss:   void'(empty_gate(ExpectSyncMiss, miss_gate_words()));
+      ExpectReadEarly: void'(empty_gate(ExpectReadEarly, early_gate_words()));
+      ExpectSyncMiss: void'(empty_gate(ExpectSyncMiss, miss_gate_words()));
       ExpectNoPreamble: void'(empty_gate(ExpectNoPreamble, no_preamble_gate_words()));
       ExpectServoEarly: begin
         plan = sector(ExpectServoEarly);
@@ -237,7 +250,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // TREADY held low across a sector: the beat dropped at the full buffer
   // sets OVERFLOW and the packet counts once in CAUSE_COUNT6. The
   // specification does not say whether the packet that the buffer makes bad
-  // sets BAD, so that flag is left out here.
+  // sets BAD or counts in BAD_PACKETS, so the flag is left out here and the
+  // counters are held against the model from now on, not against the
+  // delivered packets.
   task overflow_event();
     string          what = "OVERFLOW";
     nrc_sector_plan plan;
@@ -274,13 +289,14 @@ class nrc_test_regs_irq extends nrc_servo_test;
 
     // one result
     set_enable(irq_bit(IrqSvResult), "SV_RESULT");
-    arm_what  = "SV_RESULT";
+    arm_what = "SV_RESULT";
     arm_servo = 1'b1;
     rise = add_wedge(6);
     place_mark(rise, 8, 0.1);
     env.wait_quiet(40);
     if (arm_servo) fail_test("SV_RESULT: no servo beat seen");
     check_irq_registers("SV_RESULT");
+    env.wait_quiet();
     clear_flags(32'h3F, "SV_RESULT");
 
     // eight results with TREADY low, four of them dropped. Each result
@@ -299,7 +315,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     env.model.servo.note_drops(4);
     check_irq_registers("SV_DROP");
     ready_low = 1'b0;
-    env.wait_words(20);
+    env.wait_quiet();
     clear_flags(32'h3F, "SV_DROP");
 
     // the drops are known to the monitor only once a later result carries
@@ -308,7 +324,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     write_window(0, 8, MarkTaps);
     rise = add_wedge(6);
     place_mark(rise, 8, 0.1);
-    env.wait_quiet(40);
+    env.wait_quiet();
     clear_flags(32'h3F, "after the drops");
     finish_servo(4);
   endtask
@@ -323,26 +339,26 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // whose setup edge follows the beat must leave it clear. In between either
   // is right, and the edge where both meet is where the set must win.
   task clear_race();
-    int  kept = 0;
-    int  cleared = 0;
-    time last_kept = 0;
-    time first_cleared = 0;
-    bit  first = 1'b1;
+    int kept = 0;
+    int cleared = 0;
+    longint last_kept = 0;
+    longint first_cleared = 0;
+    bit first = 1'b1;
 
     set_enable(irq_bit(IrqSvResult), "race");
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
     write_window(0, 8, MarkTaps);
     for (int i = 0; i < RaceSteps; i++) begin
-      string  what = $sformatf("clear race step %0d", i);
-      longint rise;
-      longint last_word;
-      time    last_capture;
-      time    launch;
-      time    setup_edge;
-      time    end_edge;
-      time    beat;
-      int     beats_before = servo_edges.size();
-      bit     err;
+      string         what = $sformatf("clear race step %0d", i);
+      longint        rise;
+      longint        last_word;
+      time           last_capture;
+      time           launch;
+      time           setup_edge;
+      time           end_edge;
+      time           beat;
+      int            beats_before = servo_edges.size();
+      bit            err;
       logic   [31:0] data;
 
       @(negedge env.vif.clk);
@@ -367,26 +383,36 @@ class nrc_test_regs_irq extends nrc_servo_test;
       if (data & irq_bit(IrqSvResult)) begin
         kept++;
         if (setup_edge >= beat)
-          fail_test($sformatf("%s: flag set by a result %0t before the clear's setup edge", what,
-                              setup_edge - beat));
-        if (setup_edge - beat > last_kept || first) last_kept = setup_edge - beat;
+          fail_test(
+              $sformatf(
+              "%s: flag set by a result %0t before the clear's setup edge", what, setup_edge - beat
+              ));
+        if (longint'(setup_edge) - longint'(beat) > last_kept || first)
+          last_kept = longint'(setup_edge) - longint'(beat);
       end else begin
         cleared++;
         if (end_edge < last_capture)
-          fail_test($sformatf("%s: the result after a clear done %0t before w_x was lost", what,
-                              last_capture - end_edge));
-        if (setup_edge - beat < first_cleared || cleared == 1) first_cleared = setup_edge - beat;
+          fail_test($sformatf(
+                    "%s: the result after a clear done %0t before w_x was lost",
+                    what,
+                    last_capture - end_edge
+                    ));
+        if (longint'(setup_edge) - longint'(beat) < first_cleared || cleared == 1)
+          first_cleared = longint'(setup_edge) - longint'(beat);
       end
       first = 1'b0;
       if (env.vif.irq !== data[nrc_irq_sv_result_shift()])
-        fail_test($sformatf("%s: irq_o is %b with the flag %b", what, env.vif.irq,
-                            data[nrc_irq_sv_result_shift()]));
+        fail_test(
+            $sformatf(
+            "%s: irq_o is %b with the flag %b", what, env.vif.irq, data[nrc_irq_sv_result_shift()]
+            ));
     end
     if (kept == 0 || cleared == 0)
-      fail_test($sformatf("clear race: %0d kept and %0d cleared, the sweep missed the set", kept,
-                          cleared));
-    $display("clear race: %0d kept, %0d cleared, kept up to %0t and cleared from %0t of setup after the beat",
-             kept, cleared, last_kept, first_cleared);
+      fail_test($sformatf(
+                "clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared));
+    $display(
+        "clear race: %0d kept, %0d cleared, kept up to %0t and cleared from %0t of setup after the beat",
+        kept, cleared, last_kept, first_cleared);
 
     // the model catches up with a clear made at rest
     env.wait_quiet();
@@ -406,16 +432,16 @@ class nrc_test_regs_irq extends nrc_servo_test;
     env.wait_quiet();
     set_enable(flags, "packet race");
     for (int i = 0; i < RaceSteps; i++) begin
-      string          what = $sformatf("packet clear race step %0d", i);
-      nrc_sector_plan plan;
-      time            fall_capture;
-      time            launch;
-      time            setup_edge;
-      time            end_edge;
-      time            beat;
-      int             ends_before = end_edges.size();
-      bit             err;
-      logic    [31:0] data;
+      string                 what = $sformatf("packet clear race step %0d", i);
+      nrc_sector_plan        plan;
+      time                   fall_capture;
+      time                   launch;
+      time                   setup_edge;
+      time                   end_edge;
+      time                   beat;
+      int                    ends_before = end_edges.size();
+      bit                    err;
+      logic           [31:0] data;
 
       @(negedge env.vif.clk);
       #3ps;
@@ -439,25 +465,122 @@ class nrc_test_regs_irq extends nrc_servo_test;
       if (data & flags) begin
         kept++;
         if (setup_edge >= beat)
-          fail_test($sformatf("%s: flags set by a packet %0t before the clear's setup edge", what,
-                              setup_edge - beat));
+          fail_test(
+              $sformatf(
+              "%s: flags set by a packet %0t before the clear's setup edge", what, setup_edge - beat
+              ));
       end else begin
         cleared++;
         if (end_edge < fall_capture)
-          fail_test($sformatf("%s: the packet after a clear done %0t before the gate fell was lost",
-                              what, fall_capture - end_edge));
+          fail_test($sformatf(
+                    "%s: the packet after a clear done %0t before the gate fell was lost",
+                    what,
+                    fall_capture - end_edge
+                    ));
       end
       if (env.vif.irq !== ((data & flags) != 0))
         fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
     end
     if (kept == 0 || cleared == 0)
-      fail_test($sformatf("packet clear race: %0d kept and %0d cleared, the sweep missed the set",
-                          kept, cleared));
+      fail_test(
+          $sformatf(
+          "packet clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared));
     $display("packet clear race: %0d kept, %0d cleared", kept, cleared);
 
     env.reg_write(nrc_off_irq_status(), 32'h3F);
     check_irq_registers("after the packet clear race");
     set_enable('0, "after the packet clear race");
+  endtask
+
+  // With TREADY low, a wedge of four mark windows and one burst window fills
+  // the 4-entry FIFO, and the burst result is dropped. SV_DROP is set
+  // between the capture of the burst window's last word w_x and edge
+  // w_x + 16, by which every result has been queued or dropped. A clear is
+  // swept across that span.
+  task drop_clear_race();
+    localparam int Windows = 5;
+    longint rise;
+    int kept = 0;
+    int cleared = 0;
+
+    env.wait_quiet();
+    set_enable(irq_bit(IrqSvDrop), "drop race");
+    allow_drops   = 1'b1;
+    check_latency = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if (k >= Windows) write_window(k, 0, 0);
+      else write_window(k, 24 * k + 8, (k < 4) ? MarkTaps : 16);
+    end
+
+    for (int i = 0; i < RaceSteps; i++) begin
+      string         what = $sformatf("drop clear race step %0d", i);
+      longint        last_word;
+      time           last_capture;
+      time           queued;
+      time           launch;
+      time           setup_edge;
+      time           end_edge;
+      bit            err;
+      logic   [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      ready_low = 1'b1;
+      rise = add_wedge(20, 48);
+      for (int k = 0; k < 4; k++) place_mark(rise, 24 * k + 8, 0.0);
+      place_burst(rise, 24 * 4 + 8, 16, 1.0);
+      last_word = rise + (24 * 4 + 8 + 16 - 1) / 8;
+      last_capture = word_edge(last_word);
+      queued = word_edge(last_word + 16);
+
+      // launch from 30 clk cycles ahead of w_x to 33 after it
+      launch = last_capture - 30 * clk_period + i * (63 * clk_period) / RaceSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), irq_bit(IrqSvDrop), err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      if (queued + 4 * clk_period > $time) #(queued + 4 * clk_period - $time);
+      ready_low = 1'b0;
+      env.wait_quiet(40);
+      env.model.servo.note_drops(1);
+      env.reg_read(nrc_off_irq_status(), data);
+      if (data & irq_bit(IrqSvDrop)) begin
+        kept++;
+        if (setup_edge > queued)
+          fail_test(
+              $sformatf(
+              "%s: flag kept by a clear set up %0t after edge w_x + 16", what, setup_edge - queued
+              ));
+      end else begin
+        cleared++;
+        if (end_edge < last_capture)
+          fail_test($sformatf(
+                    "%s: the drop after a clear done %0t before w_x was lost",
+                    what,
+                    last_capture - end_edge
+                    ));
+      end
+      if (env.vif.irq !== data[nrc_irq_sv_drop_shift()])
+        fail_test(
+            $sformatf(
+            "%s: irq_o is %b with the flag %b", what, env.vif.irq, data[nrc_irq_sv_drop_shift()]));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test($sformatf(
+                "drop clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared
+                ));
+    $display("drop clear race: %0d kept, %0d cleared", kept, cleared);
+
+    // one more result carries DROPPED for the last drop
+    for (int k = 1; k < 8; k++) write_window(k, 0, 0);
+    write_window(0, 8, MarkTaps);
+    rise = add_wedge(6);
+    place_mark(rise, 8, 0.1);
+    env.wait_quiet();
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the drop clear race");
   endtask
 
   // ===========================================================================
@@ -473,15 +596,15 @@ class nrc_test_regs_irq extends nrc_servo_test;
     localparam int BadCause = -2;
     localparam int Counters = 5;
 
-    nrc_timed_access_t reads       [$];
-    int unsigned       registers   [Counters];
-    int                causes      [Counters] = '{1, 2, 3, AnyCause, BadCause};
-    int unsigned       base        [Counters];
-    logic       [31:0] previous    [Counters];
-    int                first_end = end_edges.size();
-    bit                train_done = 1'b0;
-    int                attempts = 0;
-    int                straddled = 0;
+    nrc_timed_access_t reads[$];
+    int unsigned registers[Counters];
+    int causes[Counters] = '{1, 2, 3, AnyCause, BadCause};
+    int unsigned base[Counters];
+    logic [31:0] previous[Counters];
+    int first_end = end_edges.size();
+    bit train_done = 1'b0;
+    int attempts = 0;
+    int straddled = 0;
 
     registers = '{
         nrc_off_cause_count(1),
@@ -520,7 +643,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
         end
       end
       begin
-        finish_plans();
+        finish_plans(1'b0);
         train_done = 1'b1;
       end
     join
@@ -539,8 +662,13 @@ class nrc_test_regs_irq extends nrc_servo_test;
         if (end_edges[k] <= access.end_edge) by_end++;
       end
       if (access.data < at_setup || access.data > by_end + BufferPlaces)
-        fail_test($sformatf("%s: %0d, with %0d counted before its setup and %0d by its end", what,
-                            access.data, at_setup, by_end));
+        fail_test($sformatf(
+                  "%s: %0d, with %0d counted before its setup and %0d by its end",
+                  what,
+                  access.data,
+                  at_setup,
+                  by_end
+                  ));
       if (access.data < previous[r])
         fail_test($sformatf("%s: %0d after %0d", what, access.data, previous[r]));
       previous[r] = access.data;
@@ -562,7 +690,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
 
     set_enable(irq_bit(IrqPacket) | irq_bit(IrqBad), "resets");
     void'(empty_gate(ExpectReadEarly, early_gate_words()));
-    finish_plans();
+    finish_plans(1'b0);
     check_irq_registers("before the resets");
     if (!env.vif.irq) fail_test("irq_o low before the resets");
 
@@ -626,6 +754,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     activate_bank(1, phase_k, burst_k);
     servo_events();
     clear_race();
+    drop_clear_race();
     narrow_window(1'b1);
     counter_race();
     resets();
