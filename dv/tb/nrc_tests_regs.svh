@@ -411,7 +411,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
       fail_test($sformatf(
                 "clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared));
     $display(
-        "clear race: %0d kept, %0d cleared, kept up to %0t and cleared from %0t of setup after the beat",
+        "clear race: %0d kept, %0d cleared, kept up to %0d ps and cleared from %0d ps of setup after the beat",
         kept, cleared, last_kept, first_cleared);
 
     // the model catches up with a clear made at rest
