@@ -160,8 +160,9 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        map against the C header
      - ``tb_top regs_basic``
    * - Interrupt flags set by every event and cause, enables, clears, a
-       clear on the edge of a set (PACKET, BAD, SV_RESULT), counters read
-       while they count (PACKETS, BAD_PACKETS, CAUSE_COUNT1 to 3)
+       clear on the edge of a set (PACKET, BAD, SV_RESULT, SV_DROP),
+       counters read while they count (PACKETS, BAD_PACKETS, CAUSE_COUNT1
+       to 3)
      - ``tb_top regs_irq``
    * - Preamble phase at exactly half a bit
      - ``tb_top half_bit_phase``
