@@ -24,9 +24,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
   time         pclk_period;
 
   // accepting edges of last beats and servo beats, as seen at the ports
-  time         end_edges        [$];
-  int          end_causes       [$];
-  time         servo_edges      [$];
+  time         end_edges         [$];
+  int          end_causes        [$];
+  time         servo_edges       [$];
 
   // the next last beat or servo beat must raise irq_o
   bit          arm_end;
@@ -34,6 +34,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
   string       arm_what;
 
   int unsigned irq_enable;
+  int unsigned saved_window_high;
 
   // ===========================================================================
   // Clocks and ports
@@ -89,8 +90,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
     repeat (SyncEdges) @(posedge env.vif.pclk);
     #100ps;
     if (env.vif.irq !== level)
-      fail_test($sformatf("%s: irq_o is %b three pclk_i edges after the change", what,
-                          env.vif.irq));
+      fail_test($sformatf("%s: irq_o is %b three pclk_i edges after the change", what, env.vif.irq
+                ));
   endtask
 
   // Capture edge of word w, from a point just after a falling clk edge
@@ -130,16 +131,71 @@ class nrc_test_regs_irq extends nrc_servo_test;
     logic [31:0] data;
     env.reg_read(nrc_off_irq_status(), data);
     if ((data & ~ignored) !== (env.model.reg_read(nrc_off_irq_status()) & ~ignored))
-      fail_test($sformatf("%s: IRQ_STATUS 0x%02x, expected 0x%02x", what, data,
-                          env.model.reg_read(nrc_off_irq_status())));
-    env.reg_check(nrc_off_irq_enable(), env.model.reg_read(nrc_off_irq_enable()),
-                  {what, ", IRQ_ENABLE"});
+      fail_test($sformatf(
+                "%s: IRQ_STATUS 0x%02x, expected 0x%02x",
+                what,
+                data,
+                env.model.reg_read(
+                    nrc_off_irq_status()
+                )
+                ));
+    env.reg_check(nrc_off_irq_enable(), env.model.reg_read(nrc_off_irq_enable()), {
+                  what, ", IRQ_ENABLE"});
     for (int c = 1; c <= 6; c++)
-      env.reg_check(nrc_off_cause_count(c), env.model.reg_read(nrc_off_cause_count(c)),
-                    $sformatf("%s, CAUSE_COUNT%0d", what, c));
+      env.reg_check(nrc_off_cause_count(c), env.model.reg_read(nrc_off_cause_count(c)), $sformatf(
+                    "%s, CAUSE_COUNT%0d", what, c));
+    env.reg_check(nrc_off_packets(), env.model.reg_read(nrc_off_packets()), {what, ", PACKETS"});
+    env.reg_check(nrc_off_bad_packets(), env.model.reg_read(nrc_off_bad_packets()), {
+                  what, ", BAD_PACKETS"});
     if (env.vif.irq !== env.model.irq_line())
-      fail_test($sformatf("%s: irq_o is %b with flags 0x%02x enabled 0x%02x", what, env.vif.irq,
-                          data, irq_enable));
+      fail_test(
+          $sformatf(
+          "%s: irq_o is %b with flags 0x%02x enabled 0x%02x", what, env.vif.irq, data, irq_enable));
+  endtask
+
+  // ===========================================================================
+  // Gates over a quiet medium
+  // ===========================================================================
+  // No preamble is found on a quiet medium, so no mark is ever considered
+  // and the cause follows from the gate length alone. A gate that ends
+  // before B + HI + L gives READ_EARLY. A preamble timeout in a slot before
+  // the gate event gives NO_PREAMBLE, whatever the window, and only a gate
+  // that outlasts the window and ends before the timeout gives SYNC_MISS.
+  function longint window_words();
+    return longint'($ceil(real'(window_high + sync_length) * samples_per_bit / 8.0));
+  endfunction
+
+  // Gate length whose end word reaches the slot of the timeout
+  function longint timeout_words();
+    int window = zone_setup[zone].win32 ? 32 : 16;
+    int windows = (pre_timeout == 0) ? 1 : pre_timeout;
+    return longint'(windows) * window / 8 + 12 - zone_setup[zone].delay;
+  endfunction
+
+  function longint early_gate_words();
+    return window_words() / 2;
+  endfunction
+
+  function longint miss_gate_words();
+    if (timeout_words() - window_words() < 24)
+      fail_test($sformatf(
+                "no room for SYNC_MISS between word %0d and the timeout at %0d",
+                window_words(),
+                timeout_words()
+                ));
+    return (window_words() + timeout_words()) / 2;
+  endfunction
+
+  function longint no_preamble_gate_words();
+    return timeout_words() + 24;
+  endfunction
+
+  // SYNC_WIN.HI is narrowed for the empty gates, because the reset window
+  // of 256 bits leaves too little room before a timeout of 32 windows.
+  task narrow_window(bit narrow);
+    env.wait_quiet();
+    window_high = narrow ? window_low + 64 : saved_window_high;
+    program_sync();
   endtask
 
   // ===========================================================================
@@ -160,8 +216,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
     arm_what = what;
     arm_end  = 1'b1;
     case (expect_kind)
-      ExpectReadEarly:  void'(empty_gate(ExpectReadEarly, 20));
-      ExpectSyncMiss:   void'(empty_gate(ExpectSyncMiss, 100));
+      ExpectReadEarly: void'(empty_gate(ExpectReadEarly, early_gate_words()));
+      ExpectSyncMiss: void'(empty_gate(ExpectSyncMiss, miss_gate_words()));
+      ExpectNoPreamble: void'(empty_gate(ExpectNoPreamble, no_preamble_gate_words()));
       ExpectServoEarly: begin
         plan = sector(ExpectServoEarly);
         schedule(plan, plan.data_offset + 600, 1'b1);
@@ -193,7 +250,9 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // TREADY held low across a sector: the beat dropped at the full buffer
   // sets OVERFLOW and the packet counts once in CAUSE_COUNT6. The
   // specification does not say whether the packet that the buffer makes bad
-  // sets BAD, so that flag is left out here.
+  // sets BAD or counts in BAD_PACKETS, so the flag is left out here and the
+  // counters are held against the model from now on, not against the
+  // delivered packets.
   task overflow_event();
     string          what = "OVERFLOW";
     nrc_sector_plan plan;
@@ -230,13 +289,14 @@ class nrc_test_regs_irq extends nrc_servo_test;
 
     // one result
     set_enable(irq_bit(IrqSvResult), "SV_RESULT");
-    arm_what  = "SV_RESULT";
+    arm_what = "SV_RESULT";
     arm_servo = 1'b1;
     rise = add_wedge(6);
     place_mark(rise, 8, 0.1);
     env.wait_quiet(40);
     if (arm_servo) fail_test("SV_RESULT: no servo beat seen");
     check_irq_registers("SV_RESULT");
+    env.wait_quiet();
     clear_flags(32'h3F, "SV_RESULT");
 
     // eight results with TREADY low, four of them dropped. Each result
@@ -255,9 +315,17 @@ class nrc_test_regs_irq extends nrc_servo_test;
     env.model.servo.note_drops(4);
     check_irq_registers("SV_DROP");
     ready_low = 1'b0;
-    env.wait_words(20);
+    env.wait_quiet();
     clear_flags(32'h3F, "SV_DROP");
+
+    // the drops are known to the monitor only once a later result carries
+    // DROPPED
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
+    write_window(0, 8, MarkTaps);
+    rise = add_wedge(6);
+    place_mark(rise, 8, 0.1);
+    env.wait_quiet();
+    clear_flags(32'h3F, "after the drops");
     finish_servo(4);
   endtask
 
@@ -271,26 +339,26 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // whose setup edge follows the beat must leave it clear. In between either
   // is right, and the edge where both meet is where the set must win.
   task clear_race();
-    int  kept = 0;
-    int  cleared = 0;
-    time last_kept = 0;
-    time first_cleared = 0;
-    bit  first = 1'b1;
+    int kept = 0;
+    int cleared = 0;
+    longint last_kept = 0;
+    longint first_cleared = 0;
+    bit first = 1'b1;
 
     set_enable(irq_bit(IrqSvResult), "race");
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
     write_window(0, 8, MarkTaps);
     for (int i = 0; i < RaceSteps; i++) begin
-      string  what = $sformatf("clear race step %0d", i);
-      longint rise;
-      longint last_word;
-      time    last_capture;
-      time    launch;
-      time    setup_edge;
-      time    end_edge;
-      time    beat;
-      int     beats_before = servo_edges.size();
-      bit     err;
+      string         what = $sformatf("clear race step %0d", i);
+      longint        rise;
+      longint        last_word;
+      time           last_capture;
+      time           launch;
+      time           setup_edge;
+      time           end_edge;
+      time           beat;
+      int            beats_before = servo_edges.size();
+      bit            err;
       logic   [31:0] data;
 
       @(negedge env.vif.clk);
@@ -315,26 +383,36 @@ class nrc_test_regs_irq extends nrc_servo_test;
       if (data & irq_bit(IrqSvResult)) begin
         kept++;
         if (setup_edge >= beat)
-          fail_test($sformatf("%s: flag set by a result %0t before the clear's setup edge", what,
-                              setup_edge - beat));
-        if (setup_edge - beat > last_kept || first) last_kept = setup_edge - beat;
+          fail_test(
+              $sformatf(
+              "%s: flag set by a result %0t before the clear's setup edge", what, setup_edge - beat
+              ));
+        if (longint'(setup_edge) - longint'(beat) > last_kept || first)
+          last_kept = longint'(setup_edge) - longint'(beat);
       end else begin
         cleared++;
         if (end_edge < last_capture)
-          fail_test($sformatf("%s: the result after a clear done %0t before w_x was lost", what,
-                              last_capture - end_edge));
-        if (setup_edge - beat < first_cleared || cleared == 1) first_cleared = setup_edge - beat;
+          fail_test($sformatf(
+                    "%s: the result after a clear done %0t before w_x was lost",
+                    what,
+                    last_capture - end_edge
+                    ));
+        if (longint'(setup_edge) - longint'(beat) < first_cleared || cleared == 1)
+          first_cleared = longint'(setup_edge) - longint'(beat);
       end
       first = 1'b0;
       if (env.vif.irq !== data[nrc_irq_sv_result_shift()])
-        fail_test($sformatf("%s: irq_o is %b with the flag %b", what, env.vif.irq,
-                            data[nrc_irq_sv_result_shift()]));
+        fail_test(
+            $sformatf(
+            "%s: irq_o is %b with the flag %b", what, env.vif.irq, data[nrc_irq_sv_result_shift()]
+            ));
     end
     if (kept == 0 || cleared == 0)
-      fail_test($sformatf("clear race: %0d kept and %0d cleared, the sweep missed the set", kept,
-                          cleared));
-    $display("clear race: %0d kept, %0d cleared, kept up to %0t and cleared from %0t of setup after the beat",
-             kept, cleared, last_kept, first_cleared);
+      fail_test($sformatf(
+                "clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared));
+    $display(
+        "clear race: %0d kept, %0d cleared, kept up to %0d ps and cleared from %0d ps of setup after the beat",
+        kept, cleared, last_kept, first_cleared);
 
     // the model catches up with a clear made at rest
     env.wait_quiet();
@@ -342,25 +420,199 @@ class nrc_test_regs_irq extends nrc_servo_test;
     check_irq_registers("after the clear race");
   endtask
 
+  // A READ_EARLY attempt sets PACKET and BAD on one edge, after the gate
+  // fall was captured and no later than the edge that accepts its last
+  // beat. A clear of both is swept across that span with the same rules as
+  // the servo race, and both flags must always agree.
+  task packet_clear_race();
+    logic [31:0] flags = irq_bit(IrqPacket) | irq_bit(IrqBad);
+    int          kept = 0;
+    int          cleared = 0;
+
+    env.wait_quiet();
+    set_enable(flags, "packet race");
+    for (int i = 0; i < RaceSteps; i++) begin
+      string                 what = $sformatf("packet clear race step %0d", i);
+      nrc_sector_plan        plan;
+      time                   fall_capture;
+      time                   launch;
+      time                   setup_edge;
+      time                   end_edge;
+      time                   beat;
+      int                    ends_before = end_edges.size();
+      bit                    err;
+      logic           [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      plan = empty_gate(ExpectReadEarly, early_gate_words());
+      fall_capture = word_edge(plan.gate_end);
+
+      // launch from 10 clk cycles ahead of the fall to 80 after it
+      launch = fall_capture - 10 * clk_period + i * (90 * clk_period) / RaceSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), flags, err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      finish_plans();
+      if (end_edges.size() != ends_before + 1) fail_test({what, ": no last beat"});
+      beat = end_edges[$];
+      env.reg_read(nrc_off_irq_status(), data);
+      if ((data & flags) != 0 && (data & flags) != flags)
+        fail_test($sformatf("%s: IRQ_STATUS 0x%02x, PACKET and BAD differ", what, data));
+      if (data & flags) begin
+        kept++;
+        if (setup_edge >= beat)
+          fail_test(
+              $sformatf(
+              "%s: flags set by a packet %0t before the clear's setup edge", what, setup_edge - beat
+              ));
+      end else begin
+        cleared++;
+        if (end_edge < fall_capture)
+          fail_test($sformatf(
+                    "%s: the packet after a clear done %0t before the gate fell was lost",
+                    what,
+                    fall_capture - end_edge
+                    ));
+      end
+      if (env.vif.irq !== ((data & flags) != 0))
+        fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test(
+          $sformatf(
+          "packet clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared));
+    $display("packet clear race: %0d kept, %0d cleared", kept, cleared);
+
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the packet clear race");
+    set_enable('0, "after the packet clear race");
+  endtask
+
+  // With TREADY low, a wedge of four mark windows and one burst window fills
+  // the 4-entry FIFO, and the burst result is dropped. SV_DROP is set
+  // between the capture of the burst window's last word w_x and edge
+  // w_x + 16, by which every result has been queued or dropped. A clear is
+  // swept across that span.
+  task drop_clear_race();
+    localparam int Windows = 5;
+    longint rise;
+    int kept = 0;
+    int cleared = 0;
+
+    env.wait_quiet();
+    set_enable(irq_bit(IrqSvDrop), "drop race");
+    allow_drops   = 1'b1;
+    check_latency = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if (k >= Windows) write_window(k, 0, 0);
+      else write_window(k, 24 * k + 8, (k < 4) ? MarkTaps : 16);
+    end
+
+    for (int i = 0; i < RaceSteps; i++) begin
+      string         what = $sformatf("drop clear race step %0d", i);
+      longint        last_word;
+      time           last_capture;
+      time           queued;
+      time           launch;
+      time           setup_edge;
+      time           end_edge;
+      bit            err;
+      logic   [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      ready_low = 1'b1;
+      rise = add_wedge(20, 48);
+      for (int k = 0; k < 4; k++) place_mark(rise, 24 * k + 8, 0.0);
+      place_burst(rise, 24 * 4 + 8, 16, 1.0);
+      last_word = rise + (24 * 4 + 8 + 16 - 1) / 8;
+      last_capture = word_edge(last_word);
+      queued = word_edge(last_word + 16);
+
+      // launch from 30 clk cycles ahead of w_x to 33 after it
+      launch = last_capture - 30 * clk_period + i * (63 * clk_period) / RaceSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), irq_bit(IrqSvDrop), err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      if (queued + 4 * clk_period > $time) #(queued + 4 * clk_period - $time);
+      ready_low = 1'b0;
+      env.wait_quiet(40);
+      env.model.servo.note_drops(1);
+      env.reg_read(nrc_off_irq_status(), data);
+      if (data & irq_bit(IrqSvDrop)) begin
+        kept++;
+        if (setup_edge > queued)
+          fail_test(
+              $sformatf(
+              "%s: flag kept by a clear set up %0t after edge w_x + 16", what, setup_edge - queued
+              ));
+      end else begin
+        cleared++;
+        if (end_edge < last_capture)
+          fail_test($sformatf(
+                    "%s: the drop after a clear done %0t before w_x was lost",
+                    what,
+                    last_capture - end_edge
+                    ));
+      end
+      if (env.vif.irq !== data[nrc_irq_sv_drop_shift()])
+        fail_test(
+            $sformatf(
+            "%s: irq_o is %b with the flag %b", what, env.vif.irq, data[nrc_irq_sv_drop_shift()]));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test($sformatf(
+                "drop clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared
+                ));
+    $display("drop clear race: %0d kept, %0d cleared", kept, cleared);
+
+    // one more result carries DROPPED for the last drop
+    for (int k = 1; k < 8; k++) write_window(k, 0, 0);
+    write_window(0, 8, MarkTaps);
+    rise = add_wedge(6);
+    place_mark(rise, 8, 0.1);
+    env.wait_quiet();
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the drop clear race");
+  endtask
+
   // ===========================================================================
   // Counters read while they count
   // ===========================================================================
-  // A train of short attempts ends READ_EARLY and SYNC_MISS packets while
-  // CAUSE_COUNT2, CAUSE_COUNT3 and PACKETS are read back to back. The
-  // increment of a packet is at or before the edge that accepts its last
-  // beat, and at most the eight places of the buffer can hold counted
-  // packets that have not left.
+  // A train of short attempts ends READ_EARLY, SYNC_MISS and NO_PREAMBLE
+  // packets while CAUSE_COUNT1 to CAUSE_COUNT3, PACKETS and BAD_PACKETS are
+  // read back to back. The increment of a packet is at or before the edge
+  // that accepts its last beat, and at most the eight places of the buffer
+  // can hold counted packets that have not left.
   task counter_race();
-    nrc_timed_access_t reads       [$];
-    int unsigned       registers   [3];
-    int                causes      [3] = '{2, 3, -1};
-    int unsigned       base        [3];
-    logic       [31:0] previous    [3];
-    int                first_end = end_edges.size();
-    bit                train_done = 1'b0;
-    int                attempts = 0;
+    localparam int AnyCause = -1;
+    localparam int BadCause = -2;
+    localparam int Counters = 5;
 
-    registers = '{nrc_off_cause_count(2), nrc_off_cause_count(3), nrc_off_packets()};
+    nrc_timed_access_t reads[$];
+    int unsigned registers[Counters];
+    int causes[Counters] = '{1, 2, 3, AnyCause, BadCause};
+    int unsigned base[Counters];
+    logic [31:0] previous[Counters];
+    int first_end = end_edges.size();
+    bit train_done = 1'b0;
+    int attempts = 0;
+    int straddled = 0;
+
+    registers = '{
+        nrc_off_cause_count(1),
+        nrc_off_cause_count(2),
+        nrc_off_cause_count(3),
+        nrc_off_packets(),
+        nrc_off_bad_packets()
+    };
     env.wait_quiet();
     foreach (registers[r]) begin
       base[r] = env.model.reg_read(registers[r]);
@@ -368,9 +620,12 @@ class nrc_test_regs_irq extends nrc_servo_test;
       previous[r] = base[r];
     end
 
-    for (int i = 0; i < 24; i++) begin
-      if (i % 3 == 2) void'(empty_gate(ExpectSyncMiss, 100));
-      else void'(empty_gate(ExpectReadEarly, 20 + i % 5));
+    for (int i = 0; i < 30; i++) begin
+      case (i % 5)
+        2:       void'(empty_gate(ExpectSyncMiss, miss_gate_words() + i % 3));
+        4:       void'(empty_gate(ExpectNoPreamble, no_preamble_gate_words() + i % 3));
+        default: void'(empty_gate(ExpectReadEarly, early_gate_words() + i % 5));
+      endcase
       attempts++;
     end
 
@@ -379,7 +634,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
         int turn = 0;
         while (!train_done) begin
           nrc_timed_access_t access;
-          access.addr = registers[turn%3];
+          access.addr = registers[turn%Counters];
           env.apb.read(12'(access.addr), access.data, access.err);
           access.end_edge   = $time - 100ps;
           access.setup_edge = access.end_edge - (env.apb.last_wait + 1) * pclk_period;
@@ -388,31 +643,39 @@ class nrc_test_regs_irq extends nrc_servo_test;
         end
       end
       begin
-        finish_plans();
+        finish_plans(1'b0);
         train_done = 1'b1;
       end
     join
 
     foreach (reads[i]) begin
       nrc_timed_access_t access = reads[i];
-      int                r = i % 3;
-      int unsigned       before = base[r];
+      int                r = i % Counters;
+      int unsigned       at_setup = base[r];
       int unsigned       by_end = base[r];
       string             what = $sformatf("read %0d of 0x%03x", i, access.addr);
       if (access.err) fail_test({what, ": PSLVERR"});
       for (int k = first_end; k < end_edges.size(); k++) begin
+        if (causes[r] == BadCause && end_causes[k] == 0) continue;
         if (causes[r] >= 0 && end_causes[k] != causes[r]) continue;
-        if (end_edges[k] < access.setup_edge) before++;
+        if (end_edges[k] < access.setup_edge) at_setup++;
         if (end_edges[k] <= access.end_edge) by_end++;
       end
-      if (access.data < before || access.data > by_end + BufferPlaces)
-        fail_test($sformatf("%s: %0d, with %0d counted before its setup and %0d by its end", what,
-                            access.data, before, by_end));
+      if (access.data < at_setup || access.data > by_end + BufferPlaces)
+        fail_test($sformatf(
+                  "%s: %0d, with %0d counted before its setup and %0d by its end",
+                  what,
+                  access.data,
+                  at_setup,
+                  by_end
+                  ));
       if (access.data < previous[r])
         fail_test($sformatf("%s: %0d after %0d", what, access.data, previous[r]));
       previous[r] = access.data;
+      if (by_end != at_setup) straddled++;
     end
-    $display("counter race: %0d reads over %0d attempts", reads.size(), attempts);
+    $display("counter race: %0d reads over %0d attempts, %0d with a last beat during the read",
+             reads.size(), attempts, straddled);
     check_irq_registers("after the counter race");
     env.reg_write(nrc_off_irq_status(), 32'h3F);
   endtask
@@ -426,8 +689,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
     time fall;
 
     set_enable(irq_bit(IrqPacket) | irq_bit(IrqBad), "resets");
-    void'(empty_gate(ExpectReadEarly, 20));
-    finish_plans();
+    void'(empty_gate(ExpectReadEarly, early_gate_words()));
+    finish_plans(1'b0);
     check_irq_registers("before the resets");
     if (!env.vif.irq) fail_test("irq_o low before the resets");
 
@@ -472,12 +735,17 @@ class nrc_test_regs_irq extends nrc_servo_test;
     setup_loops();
     sector_bits = 2048;
     program_sync();
+    saved_window_high = window_high;
     select_loop_zone(0);
     check_irq_registers("after reset");
 
     packet_event(IrqPacket, ExpectGood, "PACKET");
+    narrow_window(1'b1);
     packet_event(IrqBad, ExpectReadEarly, "BAD, READ_EARLY");
     packet_event(IrqBad, ExpectSyncMiss, "BAD, SYNC_MISS");
+    packet_event(IrqBad, ExpectNoPreamble, "BAD, NO_PREAMBLE");
+    packet_clear_race();
+    narrow_window(1'b0);
     packet_event(IrqBad, ExpectServoEarly, "BAD, SERVO_EARLY");
     packet_event(IrqLock, ExpectLossOfLock, "LOCK");
     overflow_event();
@@ -486,6 +754,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
     activate_bank(1, phase_k, burst_k);
     servo_events();
     clear_race();
+    drop_clear_race();
+    narrow_window(1'b1);
     counter_race();
     resets();
   endtask
