@@ -21,6 +21,7 @@ class nrc_model_attempt;
   int            tolerance;
   longint        win_lo;
   longint        win_hi;
+  int            zone            = 0;
 
   // A split at or beyond the sector length never opens, so the sector is one part.
   function longint first_part_bits();
@@ -57,6 +58,7 @@ class nrc_slot_event;
   int               cause;
   bit               preset;
   bit               start_held;
+  int               part;
   // load
   longint           word;
   int               windows;
@@ -132,6 +134,8 @@ class nrc_model;
   bit                      held_read_gate;
   bit                      held_servo_gate;
   nrc_model_attempt        held_owner;
+  int                      last_zone;
+  int                      held_zone;
 
   // ---------------------------------------------------------------------------
   // Equalizer, slicer and detector
@@ -174,6 +178,8 @@ class nrc_model;
   bit                      start_held;
   int                      required;
   bit                      gain_load_pending;
+  logic             [ 7:0] start_vga;
+  longint                  timeout_slot;
   nrc_slot_event           slot_events         [   $];
 
   // correlator
@@ -196,6 +202,7 @@ class nrc_model;
   int                      acq_state;
   nrc_model_attempt        current;
   bit                      current_held;
+  int                      slot_zone;
 
   // changes that apply after the NCO has used the old values
   bit                      base_pending;
@@ -252,7 +259,7 @@ class nrc_model;
   int unsigned      irq_packets_seen;
   int unsigned      irq_bad_seen;
   int               irq_lock_seen;
-  int               irq_results_seen;
+  longint           irq_queued_seen;
   int unsigned      irq_drops_seen;
 
   nrc_exp_beat_t    beats         [$];
@@ -344,6 +351,8 @@ class nrc_model;
     held_count = 0;
     last_state = StateIdle;
     held_state = StateIdle;
+    last_zone = 0;
+    held_zone = 0;
 
     eq = new();
     adapt = new();
@@ -384,9 +393,12 @@ class nrc_model;
     start_held = 0;
     required = 0;
     gain_load_pending = 0;
+    start_vga = 8'd128;
+    timeout_slot = -1;
 
     acq_state = StateIdle;
     current_held = 0;
+    slot_zone = 0;
     base_pending = 0;
     freq_set_pending = 0;
     freq_next = 0;
@@ -408,7 +420,7 @@ class nrc_model;
     irq_packets_seen = 0;
     irq_bad_seen = 0;
     irq_lock_seen = 0;
-    irq_results_seen = 0;
+    irq_queued_seen = 0;
     irq_drops_seen = 0;
     trace_enable = 0;
     log_words = 0;
@@ -545,16 +557,20 @@ class nrc_model;
   // Flags take the events counted since the last look, so a flag read or
   // cleared here sees every event the model has made so far. Compare them
   // once the pipeline has drained, as the counters.
+  // A dropped result was never queued, so SV_RESULT counts the results less
+  // the drops. Drops are noted from the port after their results, and the
+  // count can fall in between, so only a rise sets the flag.
   function void take_events();
+    longint queued = longint'(servo.results.size()) - longint'(servo.drops);
     if (packets_total != irq_packets_seen) irq_status[IrqPacket] = 1;
     if (packets_bad != irq_bad_seen) irq_status[IrqBad] = 1;
     if (lock_events.size() != irq_lock_seen) irq_status[IrqLock] = 1;
-    if (servo.results.size() != irq_results_seen) irq_status[IrqSvResult] = 1;
+    if (queued > irq_queued_seen) irq_status[IrqSvResult] = 1;
     if (servo.drops != irq_drops_seen) irq_status[IrqSvDrop] = 1;
     irq_packets_seen = packets_total;
     irq_bad_seen     = packets_bad;
     irq_lock_seen    = lock_events.size();
-    irq_results_seen = servo.results.size();
+    irq_queued_seen  = queued;
     irq_drops_seen   = servo.drops;
   endfunction
 
@@ -603,17 +619,20 @@ class nrc_model;
   // ---------------------------------------------------------------------------
   // Fields
   // ---------------------------------------------------------------------------
-  function logic [31:0] zone_field(int unsigned first);
-    return regs[zone_addr(first, int'(regs[AddrCtrl][3:0]))];
+  // A zone of -1 is the one that CTRL.ZONE selects now. An attempt passes
+  // the zone it latched at its start.
+  function logic [31:0] zone_field(int unsigned first, int zone = -1);
+    if (zone < 0) zone = int'(regs[AddrCtrl][3:0]);
+    return regs[zone_addr(first, zone)];
   endfunction
 
-  function logic [7:0] zone_vga();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
+  function logic [7:0] zone_vga(int zone = -1);
+    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
     return cfg[7:0];
   endfunction
 
-  function int window_size_now();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
+  function int window_size_now(int zone = -1);
+    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
     return cfg[8] ? 32 : 16;
   endfunction
 
@@ -625,33 +644,36 @@ class nrc_model;
     return regs[AddrCtrl][7];
   endfunction
 
-  function int unsigned zone_step();
-    return clamp_step(zone_field(AddrZoneStep) & 32'h00FF_FFFF);
+  function int unsigned zone_step(int zone = -1);
+    return clamp_step(zone_field(AddrZoneStep, zone) & 32'h00FF_FFFF);
   endfunction
 
   static function int clamp_windows(int count);
     return (count < 2) ? 2 : count;
   endfunction
 
-  function int start_windows();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
+  function int start_windows(int zone = -1);
+    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
     return clamp_windows(int'(cfg[15:12]));
   endfunction
 
-  function int resume_windows();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
+  function int resume_windows(int zone = -1);
+    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
     return clamp_windows(int'(cfg[19:16]));
   endfunction
 
-  function int zone_delay();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
+  function int zone_delay(int zone = -1);
+    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
     int delay = int'(cfg[27:24]);
     return (delay > DelayMax) ? DelayMax : delay;
   endfunction
 
-  function void taps_now(output int g[10]);
-    adapt.advance_all();
+  // Taps as they stand after edge w. Updates landing later are not applied
+  // here, because the filter of the slots before them must not see them.
+  function void taps_at(longint w, output int g[10]);
     adapt.taps_in_use(g);
+    if (adapt.history_edge.size() == 0 || adapt.history_edge[0] > w) return;
+    foreach (g[i]) g[i] = adapt.tap_after(w, i);
   endfunction
 
   // Live tap g_i once every update has landed, as a 10-bit field
@@ -779,14 +801,18 @@ class nrc_model;
   // edge after the start word. Of the updates landing on one edge only the
   // first of start, tone and decision-directed is kept.
   function void update_gain(longint w);
-    int unsigned        preset = {zone_vga(), 8'd0};
-    logic        [31:0] agc = regs[AddrAgcGain];
-    int                 slot = slot_of(w - LoopDelay);
-    int                 tone = slot_of(w - FoundDelay);
+    logic [31:0] agc = regs[AddrAgcGain];
+    int          slot = slot_of(w - LoopDelay);
+    int          tone = slot_of(w - FoundDelay);
 
     vga = gain[15:8];
-    if (!agc_enabled() || gain_load_pending) begin
-      gain = preset;
+    if (!agc_enabled()) begin
+      gain = {zone_vga(), 8'd0};
+      gain_load_pending = 0;
+      return;
+    end
+    if (gain_load_pending) begin
+      gain = {start_vga, 8'd0};
       gain_load_pending = 0;
       return;
     end
@@ -809,16 +835,20 @@ class nrc_model;
     word_tone_hit[slot_of(w)] = 0;
     word_tone[slot_of(w)] = 0;
 
-    // gate events of the open attempt. After a timeout any gate event
-    // closes it, because the machine only waits for the gate to fall.
+    // gate events of the open attempt. Once a timeout has ended the attempt
+    // any gate event closes it, because the machine only waits for the gate
+    // to fall. A wedge whose slot comes no later than the timeout's suspends
+    // the attempt, and the timeout is dropped.
     if (acq_attempt != null) begin
       if (acq_wedge) begin
         if (!read_gate) acq_close(w, CauseReadEarly);
         else if (!servo_gate) acq_resume(w);
       end else if (!read_gate || servo_gate) begin
-        if (read_gate && !acq_timed_out && acq_attempt.split() && !acq_suspended) begin
+        bit ended = acq_timed_out && w + delay_used > timeout_slot;
+        if (read_gate && !ended && acq_attempt.split() && !acq_suspended) begin
           acq_suspended = 1;
           acq_wedge = 1;
+          acq_timed_out = 0;
           searching = 0;
           void'(schedule(w + delay_used, SlotSuspend, acq_attempt));
         end else begin
@@ -840,6 +870,7 @@ class nrc_model;
     event_item.kind = kind;
     event_item.attempt = attempt;
     event_item.cause = CauseNone;
+    event_item.part = acq_suspended;
     slot_events.push_back(event_item);
     return event_item;
   endfunction
@@ -858,7 +889,7 @@ class nrc_model;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
-      begin_search(w, resume_windows());
+      begin_search(w, resume_windows(acq_attempt.zone));
     end
   endfunction
 
@@ -886,24 +917,26 @@ class nrc_model;
     attempt.tolerance = int'(sync[13:8]);
     attempt.win_lo = regs[AddrSyncWin][15:0];
     attempt.win_hi = regs[AddrSyncWin][31:16];
+    attempt.zone = int'(ctrl[3:0]);
 
     acq_attempt = attempt;
     acq_wedge = 0;
     acq_suspended = 0;
     acq_timed_out = 0;
     searching = 0;
-    if (low_run >= DelayMax) delay_used = zone_delay();
+    if (low_run >= DelayMax) delay_used = zone_delay(attempt.zone);
 
     start_held = freq_valid && !ctrl[5];
     gain_load_pending = !start_held;
+    start_vga = zone_vga(attempt.zone);
     event_item = schedule(w + delay_used, SlotStart, attempt);
     event_item.preset = ctrl[4];
     event_item.start_held = start_held;
     if (ctrl[4]) return;
 
-    begin_search(w, start_windows());
+    begin_search(w, start_windows(attempt.zone));
     target_now(f);
-    taps_now(g);
+    taps_at(w, g);
     required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
   endfunction
 
@@ -927,9 +960,10 @@ class nrc_model;
   endfunction
 
   function void correlate(longint w);
-    int unsigned tone_inc = zone_field(AddrZoneTone) & 32'h00FF_FFFF;
-    int          size = window_size_now();
-    int unsigned thresh = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
+    int          zone = acq_attempt.zone;
+    int unsigned tone_inc = zone_field(AddrZoneTone, zone) & 32'h00FF_FFFF;
+    int          size = window_size_now(zone);
+    int unsigned thresh = zone_field(AddrZoneThresh, zone) & 32'h00FF_FFFF;
     longint      y_re;
     longint      y_im;
     longint      magnitude;
@@ -966,7 +1000,7 @@ class nrc_model;
     magnitude_last = int'(magnitude);
     if (hit) begin
       logic [31:0] agc = regs[AddrAgcGain];
-      longint target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
+      longint target = zone_field(AddrZoneTarget, zone) & 32'h00FF_FFFF;
       word_tone_hit[slot_of(w)] = 1;
       word_tone[slot_of(w)] =
           nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
@@ -989,6 +1023,7 @@ class nrc_model;
       void'(schedule(w + FoundDelay, SlotTimeout, acq_attempt));
       searching = 0;
       acq_timed_out = 1;
+      timeout_slot = w + FoundDelay;
     end
   endfunction
 
@@ -1010,7 +1045,8 @@ class nrc_model;
     theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
     event_item.required = required;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
-    event_item.freq_measured = nrc_ref_acq::freq_add(zone_step(), event_item.sigma, window_size);
+    event_item.freq_measured =
+        nrc_ref_acq::freq_add(zone_step(acq_attempt.zone), event_item.sigma, window_size);
     searching = 0;
   endfunction
 
@@ -1056,9 +1092,10 @@ class nrc_model;
     held_read_gate = last_read_gate;
     held_servo_gate = last_servo_gate;
     held_owner = last_owner;
+    held_zone = last_zone;
 
     if (preset_load) begin
-      step_word = zone_step();
+      step_word = zone_step(current.zone);
       phase = int'((longint'(regs[AddrPhasePreset][15:0]) * step_word) >> 16);
       last_load_phase = phase;
     end else if (loop_load) begin
@@ -1074,6 +1111,7 @@ class nrc_model;
     last_read_gate = read_gate;
     last_servo_gate = servo_gate;
     last_owner = current;
+    last_zone = slot_zone;
     advance_nco();
 
     // integrator and base step seen by the next slot
@@ -1090,7 +1128,7 @@ class nrc_model;
 
   // Gate events of a slot go first, then a start, then a preamble result. An
   // event of an attempt that has already ended is void, and so is a result
-  // for a part that a wedge has suspended.
+  // for a part that a wedge has suspended, even once the next part runs.
   function void apply_slot_events(longint t, longint first, output bit preset_load,
                                   output bit loop_load);
     nrc_slot_event due [$];
@@ -1131,6 +1169,7 @@ class nrc_model;
     foreach (due[i]) begin
       nrc_slot_event e = due[i];
       if (e.kind < SlotLoad || e.attempt != current || acq_state != StateSearch) continue;
+      if (e.part != current.part_now()) continue;
       if (e.kind == SlotTimeout) begin
         end_attempt(first, CauseNoPreamble);
       end else begin
@@ -1156,25 +1195,22 @@ class nrc_model;
     attempts.push_back(attempt);
     current = attempt;
     current_held = e.start_held;
+    slot_zone = attempt.zone;
     lock_count = 0;
     lock_sum = 0;
     lock_done = 0;
     acquire_slot = -1;
 
-    // Preset mode runs the NCO at the zone step, so the loop's base follows it.
+    // A preset start loads the NCO alone and leaves B and F as they were.
     if (e.preset) begin
       attempt.found[0] = first;
       acq_state = StatePreset;
-      base_next = zone_step();
-      base_pending = 1;
-      freq_set_pending = 1;
-      freq_next = 0;
       return 1;
     end
 
     acq_state = StateSearch;
     if (!e.start_held) begin
-      base_next = zone_step();
+      base_next = zone_step(attempt.zone);
       base_pending = 1;
       freq_set_pending = 1;
       freq_next = 0;
@@ -1187,7 +1223,7 @@ class nrc_model;
   // because their phase terms straddle the phase jump.
   function void do_load(nrc_slot_event e, longint t, longint first);
     nrc_load_t   load;
-    int unsigned zone = zone_step();
+    int unsigned zone = zone_step(current.zone);
     longint      held_offset = ((longint'(base) - longint'(zone)) <<< 8) + freq;
     longint      distance = held_offset - e.freq_measured;
     longint      tolerance = longint'(regs[AddrFreqTol][15:0]) <<< 8;
@@ -1284,7 +1320,7 @@ class nrc_model;
     // loop terms of the slot
     active = held_read_gate && !held_servo_gate
         && (held_state == StateAcquire || held_state == StateTrack);
-    gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk);
+    gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk, held_zone);
     word_active[slot] = active;
     adapt_end(t, active && held_state == StateTrack);
     word_phase_sum[slot] = active ? phase_sum : 0;

@@ -536,13 +536,14 @@ module tb_model;
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
     check(model.reg_read('h098) == 32'h48_0000, "LOAD_PHASE of a half-bit preset at 2.25");
 
-    // a loop-mode start sets the base step from the next word on, without a load
+    // a loop-mode start sets the base step from the next word on, without a
+    // load. The preset starts above left B at its reset value.
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
     model.reg_write('h140, 32'h0040_0000);
     model.step('0, 1, 0);
-    check(model.nco_step() == 'h90_0000 && model.word_state() == StateSearch,
-          "loop-mode start word keeps its step");
+    check(model.nco_step() == 'h80_0000 && model.word_state() == StateSearch,
+          "loop-mode start word runs at the loop's own step");
     previous = model.nco_phase();
     model.step('0, 1, 0);
     check(model.nco_step() == 'h40_0000, "base step after a loop-mode start");
@@ -677,6 +678,9 @@ module tb_model;
     addr.push_back('h06C);
     reset.push_back(32'h403);
     mask.push_back(32'h0F0F);
+    addr.push_back('h0A4);
+    reset.push_back(0);
+    mask.push_back(32'h3F);
 
     // servo windows and the shadow bank as storage
     for (int k = 0; k < 4; k++) begin
@@ -752,7 +756,7 @@ module tb_model;
             "pattern in 0x%03h", addr[i]));
     end
     for (int unsigned a = 0; a < 'h1000; a += 4) begin
-      bit mapped = a == 0 || a inside {['h080 : 'h09C]} || nrc_ref_servo::owns(a);
+      bit mapped = a == 0 || a inside {['h080 : 'h0BC]} || nrc_ref_servo::owns(a);
       foreach (addr[i]) mapped |= addr[i] == a;
       if (!mapped) begin
         model.reg_write(a, '1);
@@ -2070,6 +2074,9 @@ module tb_model;
           expected
           ));
 
+    check(model.reg_read('h0A0) == 32'h0B, $sformatf(
+          "loss of lock: IRQ_STATUS 0x%h", model.reg_read('h0A0)));
+
     packet_bits(0, bits, bad, cause);
     check(bits.size() == 2000 && bad && cause == CauseLossOfLock, $sformatf(
           "loss of lock: packet of %0d bits, bad %0d, cause %0d", bits.size(), bad, cause));
@@ -2660,6 +2667,440 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Zone latched at the start
+  // ===========================================================================
+  // Loop term of slot x from its logged sums and sideband, with the gains of
+  // the given zone: the proportional term, or the integral one.
+  function automatic longint loop_term(longint x, logic [31:0] acq, logic [31:0] trk, bit integral);
+    nrc_word_obs_t        entry = model.word_log[x];
+    logic          [31:0] gains = (entry.state == StateAcquire) ? acq : trk;
+    longint               k = integral ? gains[23:16] : gains[7:0];
+    int                   e = integral ? gains[28:24] : gains[12:8];
+    if (!entry.read_gate || entry.servo_gate) return 0;
+    if (entry.state != StateAcquire && entry.state != StateTrack) return 0;
+    return (longint'(entry.phase_sum) * k) >>> e;
+  endfunction
+
+  // Sector A starts in zone 0 and zone 1 is selected halfway through it.
+  // Sector B starts in zone 1 two words after A ends, and zone 0 is selected
+  // three words into it. Zone 1 runs 0.1 % slower with other gains, and both
+  // zones delay by four words.
+  task automatic check_latched_zone();
+    int unsigned step0 = nrc_model::zone_step_reset(0);
+    int unsigned step1 = step0 + 'h2000;
+    real period0 = zone_period(0);
+    real period1 = real'(step1) / StepUnit;
+    logic [31:0] acq[2] = '{AcqGains, loop_gains(192, 0, 160, 0)};
+    logic [31:0] trk[2] = '{TrkGains, loop_gains(96, 0, 72, 0)};
+    int delay_words = 4;
+    longint start_a = 30;
+    longint switch_a;
+    longint end_a;
+    longint start_b;
+    longint slot_b;
+    rc_track track;
+    nrc_load_t loads[$];
+    int wrong_freq = 0;
+    int wrong_step = 0;
+    longint first_wrong = -1;
+    int terms_a = 0;
+    int terms_b = 0;
+
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), acq[0], trk[0], delay_words);
+    model.reg_write('h120, step1);
+    model.reg_write('h124, model.reg_read('h104));
+    model.reg_write('h128, 32'(((longint'(1) << 44) + step1 / 2) / step1));
+    model.reg_write('h12C, acq[1]);
+    model.reg_write('h130, trk[1]);
+    model.reg_write('h134, hit_threshold(16));
+
+    // sector A, zone 1 written in Track
+    track = new(8.0 * start_a - 4.4 * period0, period0);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(1500, 1);
+    switch_a = start_a + longint'((128 + 16 + 500) * period0 / 8.0);
+    end_a = start_a + longint'((128 + 16 + 1000) * period0 / 8.0);
+    track.to_time = 8.0 * end_a;
+    tracks.push_back(track);
+    drive_medium(start_a, 0, 0);
+    drive_medium(switch_a - start_a, 1, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    drive_medium(end_a - switch_a, 1, 0);
+    drive_medium(2, 0, 0);
+
+    // sector B, zone 0 written after its start
+    start_b = driven;
+    slot_b  = start_b + delay_words;
+    track   = new(8.0 * start_b - 4.4 * period1, period1);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(900, 1);
+    tracks.push_back(track);
+    drive_medium(3, 1, 0);
+    model.reg_write('h004, 32'h0000_0400);
+    drive_medium(longint'((128 + 16 + 700) * period1 / 8.0), 1, 0);
+    drive_medium(40, 0, 0);
+
+    loads = model.loads;
+    check(loads.size() == 2, $sformatf("latched zone: %0d loads", loads.size()));
+    if (loads.size() != 2) return;
+    check(loads[0].slot < switch_a && loads[1].slot > slot_b, $sformatf(
+          "latched zone: loads in slots %0d and %0d", loads[0].slot, loads[1].slot));
+    check(
+        model.word_log[slot_b-1].state == StateIdle && model.word_log[slot_b].state == StateSearch,
+        $sformatf("latched zone: sector B does not start in slot %0d", slot_b));
+    check(model.word_log[slot_b].freq == 0, $sformatf(
+          "latched zone: F is %0d after a start without the flag", model.word_log[slot_b].freq));
+
+    // F and the step from the sums, with the gains of the zone each slot's
+    // attempt started in and B at that zone's step
+    for (longint t = loads[0].slot + 1; t < model.word_log.size(); t++) begin
+      int            zone_f = (t - 8 >= slot_b) ? 1 : 0;
+      int            zone_p = (t - 9 >= slot_b) ? 1 : 0;
+      longint        base = (t > slot_b) ? step1 : step0;
+      nrc_word_obs_t entry = model.word_log[t];
+      longint        integral = loop_term(t - 8, acq[zone_f], trk[zone_f], 1);
+      longint        step = base + (model.word_log[t-1].freq >>> 8);
+      if (entry.read_gate && !entry.servo_gate)
+        step += loop_term(t - 9, acq[zone_p], trk[zone_p], 0);
+      if (step < StepMin) step = StepMin;
+      if (step > StepMax) step = StepMax;
+      if (t - 8 >= switch_a && t - 8 < slot_b && integral != 0) terms_a++;
+      if (t - 8 > slot_b && integral != 0) terms_b++;
+      if (t != slot_b && t != loads[1].slot
+          && longint'(entry.freq) != longint'(model.word_log[t-1].freq) + integral) begin
+        wrong_freq++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+      if (t != loads[1].slot && longint'(entry.step) != step) begin
+        wrong_step++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+    end
+    check(wrong_freq == 0 && wrong_step == 0, $sformatf(
+          "latched zone: %0d slots with F and %0d with the step off the start zone, first %0d",
+          wrong_freq,
+          wrong_step,
+          first_wrong
+          ));
+    check(terms_a > 20 && terms_b > 20, $sformatf(
+          "latched zone: %0d and %0d integral terms after the zone writes", terms_a, terms_b));
+  endtask
+
+  // ===========================================================================
+  // Preset start after loop sectors
+  // ===========================================================================
+  // Two loop sectors leave a held load and B and F off the zone step. A
+  // preset-mode attempt split by a wedge then loads the NCO alone.
+  task automatic check_preset_start();
+    real                     period = zone_period(2) * 0.997;
+    int unsigned             preset_step = nrc_model::zone_step_reset(2);
+    logic             [31:0] flywheel;
+    logic             [31:0] freq_before;
+    logic             [31:0] status;
+    logic             [31:0] step_now;
+    logic             [31:0] load_phase;
+    logic             [31:0] freq_now;
+    longint                  start;
+    nrc_model_attempt        attempt;
+
+    start_medium();
+    setup_loop(2, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h020, 300);
+    read_sector(period, 40, 300, 340);
+    read_sector(period, 100, 300, 340);
+    drive_medium(100, 0, 0);
+    status = model.reg_read('h080);
+    flywheel = model.reg_read('h084);
+    freq_before = model.reg_read('h08C);
+    check(model.loads.size() == 2 && model.loads[1].held && status[8], $sformatf(
+          "preset start: %0d loads before it, STATUS 0x%h", model.loads.size(), status));
+    check(freq_before != 0 && flywheel != preset_step, $sformatf(
+          "preset start: the loop sectors left F at %0d and the step at 0x%h", freq_before, flywheel
+          ));
+    check(model.reg_read('h0A0) == 32'h01, $sformatf(
+          "preset start: IRQ_STATUS 0x%h after good packets", model.reg_read('h0A0)));
+
+    model.reg_write('h008, 'h4000);
+    model.reg_write('h024, 100);
+    model.reg_write('h004, 32'h0000_0412);
+    start = driven;
+    drive_medium(1, 1, 0);
+    attempt = model.current;
+    check(attempt != null, "preset start: no attempt");
+    if (attempt == null) return;
+    check(attempt.start == model.word_log[start].first_bit && attempt.found[0] == attempt.start,
+          $sformatf("preset start: start %0d, found %0d", attempt.start, attempt.found[0]));
+    drive_medium(39, 1, 0);
+    drive_medium(5, 1, 1);
+    drive_medium(30, 1, 0);
+    status = model.reg_read('h080);
+    check(
+        attempt.resume == model.word_log[start+45].first_bit && attempt.found[1] == attempt.resume,
+        $sformatf("preset start: resume %0d, found %0d", attempt.resume, attempt.found[1]));
+    check(status[6:4] == StatePreset && status[8], $sformatf(
+          "preset start: STATUS 0x%h in the attempt", status));
+    step_now   = model.reg_read('h084);
+    load_phase = model.reg_read('h098);
+    check(step_now == preset_step && load_phase == (('h4000 * longint'(preset_step)) >> 16),
+          $sformatf("preset start: step 0x%h, LOAD_PHASE 0x%h", step_now, load_phase));
+    check(model.reg_read('h08C) == freq_before, $sformatf(
+          "preset start: F moved to %0d", model.reg_read('h08C)));
+
+    drive_medium(20, 0, 0);
+    model.reg_write('h004, 32'h0000_0402);
+    drive_medium(20, 0, 0);
+    step_now = model.reg_read('h084);
+    freq_now = model.reg_read('h08C);
+    check(step_now == flywheel && freq_now == freq_before, $sformatf(
+          "preset start: step 0x%h and F %0d after it, expected 0x%h and %0d",
+          step_now,
+          freq_now,
+          flywheel,
+          freq_before
+          ));
+  endtask
+
+  // ===========================================================================
+  // Events that meet
+  // ===========================================================================
+  function automatic bit load_due(longint slot, nrc_slot_kind_e kind);
+    foreach (model.slot_events[i]) begin
+      if (model.slot_events[i].kind == kind && model.slot_events[i].slot == slot) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_states(string label, longint first, longint last, int expected);
+    for (longint t = first; t <= last; t++) begin
+      check(model.word_log[t].state == expected, $sformatf(
+            "%s: slot %0d in state %0d, expected %0d", label, t, model.word_log[t].state, expected
+            ));
+    end
+  endfunction
+
+  // Zone 0 without delay, windows of two words from the word after the
+  // start. Three hits end on word start + 6, so the load is due in slot
+  // start + 18, and a timeout of one window in slot start + 14.
+  task automatic meeting_setup(bit preamble, int timeout, longint start);
+    real     period = zone_period(0);
+    rc_track track;
+    start_medium();
+    setup_loop(0, 0, 3, preamble ? hit_threshold(16) : 'hFF_FFFF, 0, 0);
+    model.reg_write('h020, 300);
+    model.reg_write('h024, 100);
+    model.reg_write('h02C, timeout);
+    if (preamble) begin
+      track = new(8.0 * start - 4.4 * period, period);
+      track.write_preamble(128);
+      track.to_time = 8.0 * (start + 10);
+      tracks.push_back(track);
+    end
+    drive_medium(start, 0, 0);
+  endtask
+
+  task automatic check_meeting_events();
+    longint           start = 30;
+    nrc_model_attempt attempt;
+    bit               bits       [$];
+    bit               bad;
+    int               cause;
+
+    // a load due after the suspend lands in the search of the second part
+    meeting_setup(1, 64, start);
+    drive_medium(7, 1, 0);
+    attempt = model.current;
+    check(load_due(start + 18, SlotLoad), "stale load: no load due in slot start + 18");
+    drive_medium(3, 1, 0);
+    drive_medium(3, 1, 1);
+    drive_medium(47, 1, 0);
+    drive_medium(60, 0, 0);
+    check(model.loads.size() == 0 && attempt.found[0] < 0, $sformatf(
+          "stale load: %0d loads, found index %0d", model.loads.size(), attempt.found[0]));
+    check_states("stale load", start, start + 9, StateSearch);
+    check_states("stale load", start + 10, start + 12, StateWedge);
+    check_states("stale load", start + 13, start + 59, StateSearch);
+    check_states("stale load", start + 60, start + 60, StateIdle);
+
+    // a wedge before the timeout's slot suspends the attempt, and the resync
+    // search times out in slot start + 11 + 12
+    meeting_setup(0, 1, start);
+    drive_medium(1, 1, 0);
+    attempt = model.current;
+    drive_medium(5, 1, 0);
+    check(load_due(start + 14, SlotTimeout), "timeout in the wedge: no timeout due");
+    drive_medium(3, 1, 1);
+    drive_medium(51, 1, 0);
+    drive_medium(40, 0, 0);
+    check_states("timeout in the wedge", start, start + 5, StateSearch);
+    check_states("timeout in the wedge", start + 6, start + 8, StateWedge);
+    check_states("timeout in the wedge", start + 9, start + 22, StateSearch);
+    check_states("timeout in the wedge", start + 23, start + 59, StateIdle);
+    check(
+        attempt.resume == model.word_log[start+9].first_bit
+            && attempt.stop == model.word_log[start+23].first_bit
+            && attempt.stop_cause == CauseNoPreamble,
+        $sformatf(
+        "timeout in the wedge: resume %0d, end %0d with cause %0d",
+        attempt.resume,
+        attempt.stop,
+        attempt.stop_cause
+        ));
+
+    // a gate event in the slot of a load ends the attempt
+    meeting_setup(1, 64, start);
+    drive_medium(7, 1, 0);
+    attempt = model.current;
+    check(load_due(start + 18, SlotLoad), "gate at the load: no load due");
+    drive_medium(11, 1, 0);
+    drive_medium(60, 0, 0);
+    packet_bits(0, bits, bad, cause);
+    check(
+        model.loads.size() == 0 && attempt.stop == model.word_log[start+18].first_bit
+            && packets_in_model() == 1 && bad && cause == CauseReadEarly,
+        $sformatf(
+        "gate at the load: %0d loads, end %0d, %0d packets, cause %0d",
+        model.loads.size(),
+        attempt.stop,
+        packets_in_model(),
+        cause
+        ));
+
+    // and in the slot of a timeout
+    meeting_setup(0, 1, start);
+    drive_medium(1, 1, 0);
+    attempt = model.current;
+    drive_medium(13, 1, 0);
+    drive_medium(60, 0, 0);
+    packet_bits(0, bits, bad, cause);
+    check(
+        attempt.stop == model.word_log[start+14].first_bit && packets_in_model() == 1 && bad
+            && cause == CauseReadEarly,
+        $sformatf(
+        "gate at the timeout: end %0d, %0d packets, cause %0d",
+        attempt.stop,
+        packets_in_model(),
+        cause
+        ));
+  endtask
+
+  // ===========================================================================
+  // Required phase from the live taps
+  // ===========================================================================
+  // Two LMS updates raise g0 by 32 before the start and by 16 five edges
+  // after it. With g0 = g3 = 32 the equalizer angle is 0x2000 and PR4 has
+  // angle 0, so the required phase is -0x2000 - 0x2000.
+  task automatic check_start_taps();
+    real                    period = zone_period(0);
+    int                     start = 40;
+    rc_track                track;
+    nrc_ref_adapt::update_t update;
+    int                     distance;
+
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), 0, 0);
+    foreach (update.delta[i]) update.delta[i] = 0;
+    update.clock_edge = 10;
+    update.delta[0]   = -(32 <<< 10);
+    model.adapt.updates.push_back(update);
+    update.clock_edge = start + 5;
+    update.delta[0]   = -(16 <<< 10);
+    model.adapt.updates.push_back(update);
+
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(40, 1, 0);
+    drive_medium(20, 0, 0);
+
+    check(model.loads.size() == 1, $sformatf("live taps: %0d loads", model.loads.size()));
+    if (model.loads.size() == 0) return;
+    distance = (model.loads[0].required - 'hC000) & 'hFFFF;
+    if (distance >= 'h8000) distance = 'h1_0000 - distance;
+    check(distance <= 2, $sformatf(
+          "live taps: required phase 0x%h, expected 0xC000", model.loads[0].required));
+    check(model.reg_read('h040) == 48 && model.regs['h040] == 0, $sformatf(
+          "live taps: EQ_TAP0 reads %0d", model.reg_read('h040)));
+  endtask
+
+  // ===========================================================================
+  // Interrupt flags and cause counters
+  // ===========================================================================
+  task automatic check_interrupts();
+    nrc_servo_result_t        result = '{default: 0};
+    logic              [31:0] flags;
+
+    start_medium();
+    check(model.reg_read('h0A0) == 0 && model.reg_read('h0A4) == 0 && !model.irq_line(),
+          "interrupts after reset");
+    for (int c = 1; c <= 6; c++) begin
+      check(model.reg_read('h0A8 + 4 * (c - 1)) == 0, $sformatf("CAUSE_COUNT%0d after reset", c));
+    end
+
+    // a gate too short for the sync window gives READ_EARLY
+    drive_medium(20, 0, 0);
+    drive_medium(20, 1, 0);
+    drive_medium(100, 0, 0);
+    check(packets_in_model() == 1 && model.reg_read('h0A0) == 32'h03 && !model.irq_line(),
+          $sformatf("interrupts: IRQ_STATUS 0x%h after a READ_EARLY packet", model.reg_read('h0A0)
+          ));
+    for (int c = 1; c <= 6; c++) begin
+      check(model.reg_read('h0A8 + 4 * (c - 1)) == ((c == CauseReadEarly) ? 1 : 0), $sformatf(
+            "interrupts: CAUSE_COUNT%0d is %0d", c, model.reg_read('h0A8 + 4 * (c - 1))));
+    end
+
+    // enables, and write 1 to clear with the reserved bits ignored
+    model.reg_write('h0A4, 32'hFFFF_FFC2);
+    check(model.reg_read('h0A4) == 32'h02 && model.irq_line(), "interrupts: BAD enabled");
+    model.reg_write('h0A0, 32'hFFFF_FFC1);
+    check(model.reg_read('h0A0) == 32'h02 && model.irq_line(), "interrupts: PACKET cleared");
+    model.reg_write('h0A0, 0);
+    check(model.reg_read('h0A0) == 32'h02, "interrupts: a write of 0 cleared a flag");
+    model.reg_write('h0A0, 32'h02);
+    check(model.reg_read('h0A0) == 0 && !model.irq_line(), "interrupts: BAD cleared");
+
+    // a second packet sets both flags again
+    drive_medium(20, 1, 0);
+    drive_medium(100, 0, 0);
+    check(model.reg_read('h0A0) == 32'h03 && model.irq_line() && model.reg_read(
+          'h0A8 + 4 * (CauseReadEarly - 1)) == 2, $sformatf(
+          "interrupts: IRQ_STATUS 0x%h after the second packet", model.reg_read('h0A0)));
+    model.reg_write('h0A0, 32'h3F);
+
+    // a beat dropped at the full output buffer
+    model.note_overflow(0);
+    check(model.reg_read('h0A0) == 0, "interrupts: OVERFLOW without a drop");
+    model.note_overflow(1);
+    check(model.reg_read('h0A0) == 32'h04 && model.reg_read('h0BC) == 1 && !model.irq_line(),
+          $sformatf(
+          "interrupts: IRQ_STATUS 0x%h, CAUSE_COUNT6 %0d after an overflow",
+          model.reg_read(
+              'h0A0
+          ),
+          model.reg_read(
+              'h0BC
+          )
+          ));
+    model.reg_write('h0A4, 32'h04);
+    check(model.irq_line(), "interrupts: OVERFLOW enabled");
+    model.reg_write('h0A0, 32'h04);
+    check(!model.irq_line(), "interrupts: OVERFLOW cleared");
+
+    // a queued servo result, then one that the full FIFO drops
+    model.servo.results.push_back(result);
+    check(model.reg_read('h0A0) == 32'h10, $sformatf(
+          "interrupts: IRQ_STATUS 0x%h after a servo result", model.reg_read('h0A0)));
+    model.reg_write('h0A0, 32'h10);
+    model.servo.results.push_back(result);
+    model.servo.note_drops(1);
+    flags = model.reg_read('h0A0);
+    check(flags == 32'h20, $sformatf("interrupts: IRQ_STATUS 0x%h after a dropped result", flags));
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -2711,6 +3152,11 @@ module tb_model;
       check_held_frequency();
       check_gain_loop();
       check_gain_limits();
+      check_latched_zone();
+      check_preset_start();
+      check_meeting_events();
+      check_start_taps();
+      check_interrupts();
     end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);
