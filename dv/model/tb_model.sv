@@ -2847,7 +2847,7 @@ module tb_model;
     check(step_now == preset_step && load_phase == (('h4000 * longint'(preset_step)) >> 16),
           $sformatf("preset start: step 0x%h, LOAD_PHASE 0x%h", step_now, load_phase));
     check(model.reg_read('h08C) == freq_before, $sformatf(
-          "preset start: F moved to %0d", model.reg_read('h08C)));
+          "preset start: F moved to %0d", int'(model.reg_read('h08C))));
 
     drive_medium(20, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
@@ -2857,9 +2857,9 @@ module tb_model;
     check(step_now == flywheel && freq_now == freq_before, $sformatf(
           "preset start: step 0x%h and F %0d after it, expected 0x%h and %0d",
           step_now,
-          freq_now,
+          int'(freq_now),
           flywheel,
-          freq_before
+          int'(freq_before)
           ));
   endtask
 
