@@ -31,7 +31,7 @@ TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES) \
-        accept-ber
+        accept-ber accept-uc1
 
 all: lint elab test
 
@@ -109,6 +109,21 @@ accept-ber-z%:
 	    > $(BER_LOG) 2>&1; \
 	grep -E "^(BER fixed|BER .* short|lost|PASS|FAIL|JITTER|TEST)" $(BER_LOG); \
 	grep -q "TEST PASSED ber_point" $(BER_LOG)
+
+# ------------------------------------------------------------------------------
+# Use case one over many random sectors at 26 dB, after make tb_top (outside
+# CI). Every failed sector is explained in the log and the run fails on any.
+# ------------------------------------------------------------------------------
+UC1_SECTORS ?= 1000
+UC1_SEED    ?= 1
+UC1_LOG      = $(BUILD)/uc1/accept_s$(UC1_SEED)_n$(UC1_SECTORS).log
+
+accept-uc1:
+	@mkdir -p $(BUILD)/uc1
+	$(BUILD)/sim/tb_top/Vtb_top +test=uc1_random +seed=$(UC1_SEED) +sectors=$(UC1_SECTORS) \
+	    +keep_going +max_cycles=200000000 > $(UC1_LOG) 2>&1; \
+	grep -E "^(EXPLAIN|UC1|latency|TEST)" $(UC1_LOG); \
+	grep -q "TEST PASSED uc1_random" $(UC1_LOG)
 
 # ------------------------------------------------------------------------------
 # Synthesis and static timing on ASAP7, whole design (outside CI)

@@ -160,13 +160,18 @@ class nrc_test_track_jitter extends nrc_loop_test;
       nrc_sector_plan plan = loop_plan(ExpectAny, random_offset(0.004), random_offset(8.0));
       nrc_packet      packet;
       bit             acquire_slip;
+      int             sector_slips;
       plan.writer = new_writer(sector_bits);
       schedule(plan);
       finish_plans();
       packet = env.scoreboard.packets[$];
       foreach (plan.data[k])
       bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
-      slips += track_errors(plan, errors, acquire_slip);
+      sector_slips = track_errors(plan, errors, acquire_slip);
+      if (sector_slips > 0 || acquire_slip)
+        void'(explain_attempt(plan, packet, $sformatf("zone %0d, %.1f dB", z, snr), 1'b1));
+      else void'(explain_attempt(plan, packet, $sformatf("zone %0d, %.1f dB", z, snr)));
+      slips += sector_slips;
       acquire_slips += acquire_slip;
       env.model.word_log.delete();
     end

@@ -19,20 +19,58 @@ class nrc_loop_test extends nrc_test_base;
   bit  tolerate_errors = 1'b0;
   int  sectors_failed  = 0;
 
-  // PR4 taps, closed loops and every zone entry, at the SNR of +snr (the
-  // design SNR of the taps unless a test sets another). The mark may carry
-  // two errors because the first bits after the load still see the phase
-  // error that the load left.
-  task setup_loops(string case_name = "eq_pr4_d20.txt");
+  // EPR4 taps, closed loops and every zone entry, at the SNR of +snr (the
+  // design SNR of the taps unless a test sets another). The PR4 taps leave
+  // bit errors at 26 dB even with the preset phase, so they are kept for the
+  // floor record only. The mark may carry two errors because the first bits
+  // after the load still see the phase error that the load left.
+  task setup_loops(string case_name = "eq_epr4_d20.txt",
+                   string gains_name = "loop_gains_epr4_d20.txt");
     void'($value$plusargs("snr=%f", snr_db));
+    void'($value$plusargs("loop_gains=%s", gains_name));
+    void'($value$plusargs("thresh_fraction=%f", threshold_fraction));
     env.log_words       = 1'b1;
     env.model.log_words = 1'b1;
     load_case(case_name);
+    if (gains_name != "" && gains_name != "table") read_loop_gains(gains_name);
     env.source.channel.snr_db = snr_db;
     tolerance = 2;
     program_datapath();
     program_loops();
   endtask
+
+  // Zone settings from a file of lines "zone KP EP KI EI KP EP KI EI", the
+  // acquisition then the tracking gains as loop_gains.py writes them, in
+  // place of the gain columns of the zone table. Two more fields, WIN32 and
+  // WIN_COUNT, replace the zone's windows as well. The reset values of
+  // ZONE_ACQz and ZONE_TRKz are zero, so a test always programs its gains.
+  function void read_loop_gains(string name);
+    string path = {case_dir, "/", name};
+    int    file = $fopen(path, "r");
+    int    rows = 0;
+    string line;
+    if (file == 0) fail_test($sformatf("cannot open %s", path));
+    while ($fgets(line, file) != 0) begin
+      int          z;
+      int unsigned fields[10];
+      int          count;
+      if (line.len() == 0 || line[0] == "#") continue;
+      count = $sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d", z, fields[0], fields[1],
+                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
+                      fields[8], fields[9]);
+      if (count < 1) continue;
+      if (count != 9 && count != 11) fail_test($sformatf("%s: %0d fields in a row", path, count));
+      if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
+      for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
+      if (count == 11) begin
+        zone_table[z][0] = fields[8];
+        zone_table[z][1] = fields[9];
+      end
+      rows++;
+    end
+    $fclose(file);
+    if (rows != Zones) fail_test($sformatf("%s: %0d zone rows, expected %0d", path, rows, Zones));
+  endfunction
 
   function real random_offset(real limit);
     return limit * (2.0 * nrc_random::uniform() - 1.0);
@@ -397,6 +435,9 @@ class nrc_test_uc1_random extends nrc_loop_test;
     int        order        [$];
     real       offset;
     nrc_load_t load;
+    nrc_packet packet;
+    longint    bits = 0;
+    longint    bit_errors = 0;
 
     void'($value$plusargs("sectors=%d", sectors));
     tolerate_errors = $test$plusargs("keep_going");
@@ -424,8 +465,13 @@ class nrc_test_uc1_random extends nrc_loop_test;
       what = $sformatf("sector %0d, zone %0d, %.3f %%", i, zone, 100.0 * offset);
       what = {what, $sformatf(", gate %.2f bits, %0d bits", plan.gate_offset, sector_bits)};
       run_sector(plan, what, load);
+      packet = env.scoreboard.packets[$];
+      foreach (plan.data[k])
+      bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
+      bits += plan.data.size();
     end
-    $display("uc1_random: %0d sectors at %.1f dB", sectors, snr_db);
+    $display("UC1 sectors %0d failed %0d snr %.1f data_bits %0d bit_errors %0d", sectors,
+             sectors_failed, snr_db, bits, bit_errors);
     report_latency();
     if (sectors_failed > 0)
       fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
@@ -970,6 +1016,10 @@ class nrc_test_acq_stats extends nrc_loop_test;
         loads++;
         if (!follows_written(plan, found[0], plan.gate_end, plan.writer.nrz.size(), worst, reason))
           failed = 1'b1;
+        if ($test$plusargs("acq_detail"))
+          $display("ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s", z,
+                   snr, 100.0 * plan.frequency_offset, plan.gate_offset, phase_error,
+                   100.0 * frequency_error, failed ? "failed" : "good");
       end else begin
         failed = 1'b1;
       end
