@@ -39,6 +39,17 @@ class nrc_loop_test extends nrc_test_base;
     program_loops();
   endtask
 
+  static function int field_count(string line);
+    int  count = 0;
+    bit  blank = 1'b1;
+    for (int i = 0; i < line.len(); i++) begin
+      bit space = line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r";
+      if (!space && blank) count++;
+      blank = space;
+    end
+    return count;
+  endfunction
+
   // Zone settings from a file of lines "zone KP EP KI EI KP EP KI EI", the
   // acquisition then the tracking gains as loop_gains.py writes them, in
   // place of the gain columns of the zone table. Two more fields, WIN32 and
@@ -55,11 +66,16 @@ class nrc_loop_test extends nrc_test_base;
       int unsigned fields[10];
       int          count;
       if (line.len() == 0 || line[0] == "#") continue;
-      count = $sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d", z, fields[0], fields[1],
+      count = field_count(line);
+      if (count == 0) continue;
+      if (count == 9)
+        void'($sscanf(line, "%d %d %d %d %d %d %d %d %d", z, fields[0], fields[1], fields[2],
+                      fields[3], fields[4], fields[5], fields[6], fields[7]));
+      else if (count == 11)
+        void'($sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d", z, fields[0], fields[1],
                       fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
-                      fields[8], fields[9]);
-      if (count < 1) continue;
-      if (count != 9 && count != 11) fail_test($sformatf("%s: %0d fields in a row", path, count));
+                      fields[8], fields[9]));
+      else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
       for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
       if (count == 11) begin
