@@ -888,8 +888,10 @@ class nrc_test_loss_of_lock extends nrc_loop_test;
     run_sector(plan, {what, ", sector after the loss"}, load);
   endtask
 
+  // LOCK_THRESH follows the PR4 error levels, so this test keeps the PR4
+  // taps and the table gains.
   virtual task body();
-    setup_loops();
+    setup_loops("eq_pr4_d20.txt", "table");
     sector_bits = 2048;
     program_sync();
     run_zone(0);
