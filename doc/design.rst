@@ -299,9 +299,11 @@ Each zone has its own acquisition and tracking gains, because the
 phase-detector gain per word and the loop delay in bits both grow with the
 number of bits per word. The gains were derived with
 ``dv/scripts/loop_gains.py`` from a per-word model of the second-order loop of
-the specification, with its nine words of delay and the Mueller-Muller
+the specification, with its nine slots of delay and the Mueller-Muller
 detector gain and S-curve measured through the bit-exact interpolator and the
-PR4 equalizer at 26 dB.
+EPR4 equalizer at 26 dB. The EPR4 taps are used because the PR4 taps make bit
+errors at 26 dB even with the preset phase (about 5e-5 in zone 0), while the
+EPR4 taps make none in 2.2 million bits.
 
 The acquisition set gives the widest pull-in with a phase margin of at least
 20 degrees. The pull-in is the largest frequency error left by the load, with
@@ -327,170 +329,264 @@ following table.
      - Trk. margin (deg)
      - Pull-in (%)
    * - 0
-     - ``0x00FF00FD``
-     - ``0x00E001FD``
-     - 0.00627
-     - 1.87
-     - 57.0
-     - 0.00283
+     - ``0x00FF00FF``
+     - ``0x00FE01FF``
+     - 0.00755
+     - 2.00
+     - 53.7
+     - 0.00331
      - 1.00
-     - 61.5
-     - 0.106
+     - 59.6
+     - 0.100
    * - 1
-     - ``0x00FF00FF``
-     - ``0x00D900AA``
-     - 0.00648
-     - 1.94
-     - 55.4
-     - 0.00376
+     - ``0x00FF00FB``
+     - ``0x00F500A7``
+     - 0.00813
+     - 2.06
+     - 51.3
+     - 0.00458
      - 1.40
-     - 62.2
-     - 0.125
+     - 59.1
+     - 0.119
    * - 2
-     - ``0x00FF00FF``
-     - ``0x00FF01FF``
-     - 0.00835
-     - 2.13
-     - 49.7
-     - 0.00341
-     - 1.06
-     - 58.9
-     - 0.137
+     - ``0x00FF00FE``
+     - ``0x00FF01CB``
+     - 0.01108
+     - 2.29
+     - 44.2
+     - 0.00333
+     - 0.92
+     - 56.2
+     - 0.119
    * - 3
-     - ``0x00FF00F4``
-     - ``0x00FF00A3``
-     - 0.01059
-     - 2.25
-     - 43.9
-     - 0.00552
-     - 1.50
-     - 54.7
-     - 0.150
+     - ``0x00FF00FB``
+     - ``0x00CE01FB``
+     - 0.01645
+     - 2.52
+     - 35.1
+     - 0.00487
+     - 1.40
+     - 56.3
+     - 0.137
    * - 4
      - ``0x00FF00FF``
-     - ``0x00FE01CC``
-     - 0.01430
-     - 2.49
-     - 36.9
-     - 0.00360
-     - 1.00
-     - 55.5
-     - 0.150
-   * - 5
-     - ``0x00FF00FF``
-     - ``0x00EF01FF``
-     - 0.02142
-     - 2.71
-     - 28.1
-     - 0.00543
-     - 1.40
-     - 52.6
-     - 0.169
-   * - 6
-     - ``0x00FF00F2``
-     - ``0x00F301F2``
-     - 0.02598
-     - 2.73
-     - 23.9
-     - 0.00583
-     - 1.40
-     - 50.4
-     - 0.169
-   * - 7
-     - ``0x00FF00DA``
-     - ``0x00FF01AE``
-     - 0.02502
-     - 2.59
-     - 23.8
-     - 0.00436
-     - 1.03
-     - 51.0
-     - 0.169
-   * - 8
-     - ``0x00FF00C4``
-     - ``0x00FF0183``
-     - 0.02425
-     - 2.46
-     - 23.5
+     - ``0x00FF01AA``
+     - 0.02185
+     - 2.70
+     - 28.7
      - 0.00369
-     - 0.82
-     - 48.2
-     - 0.169
-   * - 9
-     - ``0x00FF00AD``
-     - ``0x00D9018A``
-     - 0.02399
-     - 2.32
-     - 22.9
-     - 0.00411
-     - 1.00
-     - 50.0
-     - 0.169
-   * - 10
-     - ``0x00FF009E``
-     - ``0x00C702FD``
-     - 0.02306
-     - 2.21
-     - 22.9
-     - 0.00395
-     - 1.00
-     - 50.0
-     - 0.169
-   * - 11
-     - ``0x00FF008C``
-     - ``0x00B002E0``
-     - 0.02235
-     - 2.08
-     - 22.6
-     - 0.00379
-     - 1.00
-     - 50.1
-     - 0.169
-   * - 12
-     - ``0x00FF0082``
-     - ``0x00A402D0``
-     - 0.02210
-     - 2.00
-     - 22.1
-     - 0.00367
-     - 1.00
-     - 50.0
-     - 0.169
-   * - 13
-     - ``0x00FF01EB``
-     - ``0x009402BC``
-     - 0.02175
-     - 1.91
-     - 21.8
-     - 0.00354
-     - 1.00
-     - 50.0
-     - 0.169
-   * - 14
-     - ``0x00FF01DF``
-     - ``0x01E002DF``
-     - 0.02117
-     - 1.86
-     - 21.6
-     - 0.00426
+     - 0.90
+     - 52.9
+     - 0.137
+   * - 5
+     - ``0x00FF00E7``
+     - ``0x00FF019A``
+     - 0.02762
+     - 2.67
+     - 23.7
+     - 0.00398
+     - 0.89
+     - 50.9
+     - 0.137
+   * - 6
+     - ``0x00FF00CB``
+     - ``0x00FF0187``
+     - 0.02653
+     - 2.50
+     - 23.4
+     - 0.00396
+     - 0.83
+     - 48.7
+     - 0.137
+   * - 7
+     - ``0x00FF00B7``
+     - ``0x01EA0192``
+     - 0.02573
+     - 2.38
+     - 23.1
+     - 0.00387
      - 1.40
-     - 50.5
-     - 0.169
-   * - 15
-     - ``0x00FF01CB``
-     - ``0x01FE02A2``
-     - 0.02084
-     - 1.77
-     - 21.2
-     - 0.00329
+     - 56.9
+     - 0.137
+   * - 8
+     - ``0x00FF00A5``
+     - ``0x009002DC``
+     - 0.02475
+     - 2.26
+     - 23.0
+     - 0.00323
      - 1.00
-     - 50.2
-     - 0.169
+     - 54.4
+     - 0.137
+   * - 9
+     - ``0x00FF008E``
+     - ``0x00B302E3``
+     - 0.02465
+     - 2.10
+     - 22.3
+     - 0.00412
+     - 1.00
+     - 50.0
+     - 0.137
+   * - 10
+     - ``0x00FF01D2``
+     - ``0x0099028C``
+     - 0.01334
+     - 1.63
+     - 31.8
+     - 0.00289
+     - 0.70
+     - 46.2
+     - 0.125
+   * - 11
+     - ``0x00FF01E6``
+     - ``0x01C90299``
+     - 0.02357
+     - 1.89
+     - 21.6
+     - 0.00287
+     - 1.00
+     - 54.4
+     - 0.137
+   * - 12
+     - ``0x00FF01D2``
+     - ``0x018702A8``
+     - 0.02326
+     - 1.80
+     - 21.1
+     - 0.00319
+     - 1.40
+     - 56.9
+     - 0.137
+   * - 13
+     - ``0x00FF01BC``
+     - ``0x01BD03BC``
+     - 0.02284
+     - 1.70
+     - 20.7
+     - 0.00229
+     - 0.70
+     - 47.7
+     - 0.125
+   * - 14
+     - ``0x00FF01B3``
+     - ``0x01B403B3``
+     - 0.02265
+     - 1.66
+     - 20.3
+     - 0.00222
+     - 0.70
+     - 47.7
+     - 0.125
+   * - 15
+     - ``0x00DB0185``
+     - ``0x02DB0285``
+     - 0.01206
+     - 1.40
+     - 29.7
+     - 0.00299
+     - 1.40
+     - 56.3
+     - 0.119
 
-The integral gain of the acquisition set is at its largest code (KI 255, EI 0)
-in every zone, and the proportional gain is close to its largest code in zones
-0 to 6. A load that leaves 0.1 % of frequency error still gives a peak phase
-error between 0.10 and 0.14 bit, because the loop cannot act for nine words,
-and no gains with a usable margin bring it much below 0.1 bit. A PR4 read at
-26 dB makes bit errors from a static phase error of 0.05 bit, so the preamble
-load must leave well under 0.1 % of frequency error.
+Field limits
+------------
+
+The acquisition integral gain is at its largest code (KI 255, EI 0) in every
+zone but 15, and the acquisition proportional gain is at or next to its
+largest code (KP 255, EP 0) in zones 0 to 4. The damping of 1.4 to 2.7 shows
+that the integral path is the weaker one. With both codes at their largest,
+the integral removes a frequency error with a time constant of about 256
+words whatever the zone, because ``F`` enters the step shifted right by 8.
+The pull-in is therefore 0.10 % in zone 0 and at most 0.137 % in any zone.
+
+The preamble load leaves a frequency error that is largest in zone 0, where
+six windows of 16 samples span only 48 bits. The closed-loop tests therefore
+program longer fits (WIN_COUNT 8 in zones 0 to 4 and 7 in zones 5 to 9), as
+many windows as keep the load ahead of preamble bit 120 with the gate 8 bits
+into the preamble. Zones 0 to 6 also keep the acquisition gains in Track,
+because the frequency error is not yet pulled in after ``ACQ_BITS``. The
+measured load errors and acquisition failures at 256 attempts a point are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 16 16 16
+
+   * - Zone
+     - SNR (dB)
+     - WIN_COUNT
+     - Phase error (bit rms)
+     - Frequency error (% rms)
+     - Failed attempts
+   * - 0
+     - 26
+     - 6
+     - 0.057
+     - 0.090
+     - 26 of 256
+   * - 0
+     - 26
+     - 8
+     - 0.041
+     - 0.056
+     - 10 of 256
+   * - 15
+     - 26
+     - 6
+     - 0.023
+     - 0.033
+     - 0 of 256
+   * - 0
+     - 20
+     - 8
+     - 0.078
+     - 0.109
+     - 140 of 256
+   * - 15
+     - 20
+     - 6
+     - 0.031
+     - 0.059
+     - 14 of 256
+
+Every zone-0 attempt at 26 dB whose load left more than 0.15 % failed, and
+none below 0.10 % did, as the pull-in predicts. A gate that rises more than 3
+bits ahead of the preamble raises the frequency error in zone 0 by about 40 %
+(0.068 % against 0.049 % rms).
+
+Allowing negative exponents, which shift left, lets the design reach a
+damping of 1.0. The following table compares both for zone 0 at 26 dB, with
+the 256 measured loads of the WIN_COUNT 8 run replayed through the loop model
+(``loop_gains.py --replay``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12
+
+   * - Exponents
+     - Acq. KP, EP
+     - Acq. KI, EI
+     - Trk. KP, EP
+     - Trk. KI, EI
+     - Pull-in (%)
+     - Slips in 256
+   * - 0 to 31
+     - 255, 0
+     - 255, 0
+     - 255, 1
+     - 254, 0
+     - 0.100
+     - 20
+   * - -8 to 31
+     - 206, -1
+     - 166, -4
+     - 137, 1
+     - 147, 1
+     - 0.169
+     - 3
+
+The integral gain that zone 0 needs is ``166·2^4`` = 2656, about ten times the
+largest code, and the proportional gain is 1.6 times the largest code. Even
+so, three of the 256 measured loads still slip, so the acquisition target of
+zone 0 also needs a more accurate load.

@@ -334,9 +334,60 @@ def design_tracking(zone, kd, curve, acq_loop, k1, reach, args):
     return best[1:]
 
 
+# =============================================================================
+# Replay of measured loads
+# =============================================================================
+def read_loads(path, zone, snr):
+    """Phase (bits) and frequency error (fraction) of every load of a zone and
+    SNR in an acq_stats log run with +acq_detail."""
+    loads = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) < 16 or fields[0] != "ACQ" or int(fields[2]) != zone:
+                continue
+            if abs(float(fields[4]) - snr) > 0.05:
+                continue
+            loads.append((float(fields[11]), float(fields[13]) / 100.0, fields[15]))
+    return loads
+
+
+def replay(case, args):
+    """Runs the measured loads of one zone through the loop model with the
+    gains of the field ranges and with left shifts allowed, and counts the
+    loads from which the phase passes half a bit."""
+    global EXPONENT_MIN
+    loads = read_loads(args.replay, args.zone, args.snr)
+    if not loads:
+        print(f"no loads of zone {args.zone} at {args.snr:.1f} dB in {args.replay}")
+        return 1
+    rng = np.random.default_rng(args.seed)
+    spb = samples_per_bit(args.zone)
+    kd, _ = detector(case, spb, args.snr, args.bits, rng)
+    curve = s_curve(case, spb, args.snr, args.curve_bits, rng)
+    failed = sum(1 for load in loads if load[2] == "failed")
+    print(f"# zone {args.zone}, {len(loads)} loads at {args.snr:.1f} dB from {args.replay},"
+          f" {failed} failed in simulation")
+    print("gains     acq KP EP  KI EI  trk KP EP  KI EI  pull   slips")
+    for name, minimum in (("field", 0), ("shifted", -8)):
+        EXPONENT_MIN = minimum
+        acq_loop, acq_kp, acq_ki, k1, _, reach = design_acquisition(args.zone, kd, curve, args)
+        trk_loop, trk_kp, trk_ki, _ = design_tracking(args.zone, kd, curve, acq_loop, k1, reach,
+                                                      args)
+        switch = int(args.acq_bits / acq_loop.n)
+        slips = 0
+        for phase, frequency, _ in loads:
+            trace, _ = acq_loop.acquire(frequency, phase, 1200, trk_loop, switch)
+            slips += np.max(np.abs(trace)) >= 0.5
+        print(f"{name:8s}  {acq_kp[0]:3d} {acq_kp[1]:2d} {acq_ki[0]:3d} {acq_ki[1]:2d}  "
+              f"{trk_kp[0]:3d} {trk_kp[1]:2d} {trk_ki[0]:3d} {trk_ki[1]:2d}  "
+              f"{100 * pull_in(acq_loop, args.lever, trk_loop, switch):.3f}  {slips}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", default="dv/tests/cases/eq_pr4_d20.txt")
+    parser.add_argument("--case", default="dv/tests/cases/eq_epr4_d20.txt")
     parser.add_argument("--snr", type=float, default=26.0)
     parser.add_argument("--bits", type=int, default=20000)
     parser.add_argument("--curve-bits", type=int, default=6000)
@@ -350,8 +401,12 @@ def main():
                         help="frequency error left by the load, for the peak column")
     parser.add_argument("--uncapped", action="store_true",
                         help="allow left shifts, to see what the field limits cost")
-    parser.add_argument("--gains-out", help="write zone gains for +zone_gains")
+    parser.add_argument("--gains-out", help="write zone gains for +loop_gains")
+    parser.add_argument("--replay", help="acq_stats log with +acq_detail whose loads to replay")
+    parser.add_argument("--zone", type=int, default=0, help="zone of the replayed loads")
     args = parser.parse_args()
+    if args.replay:
+        return replay(read_case(args.case), args)
     if args.uncapped:
         global EXPONENT_MIN
         EXPONENT_MIN = -8
