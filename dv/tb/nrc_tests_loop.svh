@@ -40,8 +40,8 @@ class nrc_loop_test extends nrc_test_base;
   endtask
 
   static function int field_count(string line);
-    int  count = 0;
-    bit  blank = 1'b1;
+    int count = 0;
+    bit blank = 1'b1;
     for (int i = 0; i < line.len(); i++) begin
       bit space = line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r";
       if (!space && blank) count++;
@@ -61,7 +61,9 @@ class nrc_loop_test extends nrc_test_base;
     int    rows = 0;
     string line;
     if (file == 0) fail_test($sformatf("cannot open %s", path));
-    while ($fgets(line, file) != 0) begin
+    while ($fgets(
+        line, file
+    ) != 0) begin
       int          z;
       int unsigned fields[10];
       int          count;
@@ -69,12 +71,35 @@ class nrc_loop_test extends nrc_test_base;
       count = field_count(line);
       if (count == 0) continue;
       if (count == 9)
-        void'($sscanf(line, "%d %d %d %d %d %d %d %d %d", z, fields[0], fields[1], fields[2],
-                      fields[3], fields[4], fields[5], fields[6], fields[7]));
+        void'($sscanf(
+            line,
+            "%d %d %d %d %d %d %d %d %d",
+            z,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5],
+            fields[6],
+            fields[7]
+        ));
       else if (count == 11)
-        void'($sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d", z, fields[0], fields[1],
-                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
-                      fields[8], fields[9]));
+        void'($sscanf(
+            line,
+            "%d %d %d %d %d %d %d %d %d %d %d",
+            z,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5],
+            fields[6],
+            fields[7],
+            fields[8],
+            fields[9]
+        ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
       for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
@@ -448,7 +473,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
 
   virtual task body();
     int        sectors = 32;
-    int        order        [$];
+    int        order          [$];
     real       offset;
     nrc_load_t load;
     nrc_packet packet;
@@ -1035,9 +1060,16 @@ class nrc_test_acq_stats extends nrc_loop_test;
         if (!follows_written(plan, found[0], plan.gate_end, plan.writer.nrz.size(), worst, reason))
           failed = 1'b1;
         if ($test$plusargs("acq_detail"))
-          $display("ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s", z,
-                   snr, 100.0 * plan.frequency_offset, plan.gate_offset, phase_error,
-                   100.0 * frequency_error, failed ? "failed" : "good");
+          $display(
+              "ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s",
+              z,
+              snr,
+              100.0 * plan.frequency_offset,
+              plan.gate_offset,
+              phase_error,
+              100.0 * frequency_error,
+              failed ? "failed" : "good"
+          );
       end else begin
         failed = 1'b1;
       end
