@@ -551,9 +551,12 @@ listed in the following table.
      - 14 of 256
 
 Every zone-0 attempt at 26 dB whose load left more than 0.15 % failed, and
-none below 0.10 % did, as the pull-in predicts. A gate that rises more than 3
-bits ahead of the preamble raises the frequency error in zone 0 by about 40 %
-(0.068 % against 0.049 % rms).
+none below 0.10 % did, as the pull-in predicts. A gate that rises 2 to 6 bits
+ahead of the preamble widens the frequency error of a zone-0 load to 0.072 to
+0.077 % rms with a bias of about +0.03 %, against 0.034 to 0.050 % for other
+placements, and most failed sectors of long ``uc1_random`` runs have such a
+gate. A PRE_THRESH of 0.9 of the full-window magnitude in place of 0.8 does
+not remove it.
 
 Allowing negative exponents, which shift left, lets the design reach a
 damping of 1.0. The following table compares both for zone 0 at 26 dB, with
