@@ -193,7 +193,9 @@ reset of the register file itself.
 
 While ``preset_ni`` alone is asserted the datapath keeps running on its
 programmed configuration and the register file keeps its contents. An access
-in flight when ``preset_ni`` asserts is abandoned. Whether a write in flight at
+in flight when ``preset_ni`` asserts is abandoned. The APB side holds
+PREADY low while ``preset_ni`` is asserted, and the core-in-reset flag is not
+changed by it. Whether a write in flight at
 that moment took effect is free, and a write is applied wholly or not at all.
 
 An access in the first ``pclk_i`` cycle after either reset ends completes
@@ -649,7 +651,8 @@ start on word *w* that loads the zone step (section `Starts and the held
 frequency`_) loads ``A`` from the zone's VGA field at edge *w* + 1. When two
 updates of ``A`` land on one edge, the start's load wins over both others
 and the tone update wins over the decision-directed one, and the losing
-updates are lost. While AGC is disabled ``A`` follows the zone's VGA field.
+updates are lost. While AGC is disabled ``A`` follows the VGA field of the
+zone that ``CTRL.ZONE`` selects.
 
 Preamble correlator
 -------------------
@@ -741,8 +744,9 @@ The phase is always loaded. The required tone phase at a sampling instant is
    Ht = (f0 - f2) - i·(f1 - f3)
    He = (g0 - g2 + g4 - g6 + g8) - i·(g1 - g3 + g5 - g7 + g9)
 
-with both angles from the CORDIC, computed from the target and taps in use
-at the start. The CORDIC takes ``4096·Ht`` and ``256·He``, because the
+with both angles from the CORDIC, computed from the target and from the
+taps in use at the start, which are the live taps as they stand after the
+capture edge of the start word. The CORDIC takes ``4096·Ht`` and ``256·He``, because the
 vectors are small integers and the iteration would otherwise lose their
 angle to rounding. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
 ``theta_L`` is the reference phase at ``n_L``, and ``rho = (4·D) mod 2^16``
@@ -951,12 +955,15 @@ to the framer through an in-order queue of 16 events, and the framer judges
 them by bit index when those bits reach it. A start waits until seven
 entries are free, room for every event one attempt can push. In preset mode
 the found index of an attempt is its start index ``B``, and that of a resume
-is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the loop unchanged.
+is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the loop unchanged,
+and loads ``A`` as section `Starts and the held frequency`_ states.
 
 Events that meet are resolved as follows. A gate event in the slot of a
 load or a timeout ends the attempt, and the load or timeout is dropped. A
 load or a timeout whose slot comes after its attempt was suspended by a
-wedge or ended is dropped. LOAD_HELD changes only at a preamble load.
+wedge or ended is dropped. When the gate event in that slot is the wedge of
+a split sector, the attempt is suspended and the load or timeout is
+dropped. LOAD_HELD changes only at a preamble load.
 
 Sync mark
 ---------
@@ -1182,7 +1189,8 @@ is given in the following table. Access types are RW (read and write) and RO
    * - 0x094
      - BAD_PACKETS
      - RO
-     - [31:0] packets with BAD set, wrapping
+     - [31:0] packets that the framer ends with BAD, wrapping (a packet that
+       the output buffer makes bad is counted in CAUSE_COUNT6 only)
    * - 0x098
      - LOAD_PHASE
      - RO
@@ -1211,7 +1219,7 @@ is given in the following table. Access types are RW (read and write) and RO
      - [0] EN. [1] SWAP, write 1 to request a bank swap, reads 1 while
        pending, a write of 0 has no effect. [2] ACTIVE, the active bank
        (read only). [3] DROP, set when a servo result is dropped, cleared
-       by writing 1
+       by writing 1 (a drop on the edge of the clear leaves it set)
    * - 0x0C4
      - SV_DROPS
      - RO
