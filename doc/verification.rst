@@ -62,8 +62,11 @@ Servo wedges are written in the sample domain with a Lorentzian pulse of PW50
 two samples. A clock mark is one positive pulse, placed up to half a sample
 from its window centre, and a burst alternates pulses of both signs every
 four samples (a period of eight). The mark weights are the slope of the unit
-pulse at the 16 taps, scaled so that the largest is 511, and K_PHASE is
-``2^33/(a·vᵀv)`` for the nominal amplitude of 20 LSB. The latency of a servo
+pulse at the 16 taps, scaled by s = 798.4 so that the largest is 511, which
+gives vᵀv = 639678. The tests program K_PHASE by the formula of the
+specification, ``s·2^25/(a·vᵀv)`` = 2094 for the nominal amplitude a of
+20 LSB, and one step of VALUE is then 1/2047.5 sample, within 0.03 % of the
+S4.11 step. The latency of a servo
 result is counted from the capture edge of the word that holds the window's
 last sample to the edge that accepts the beat. The unit bench drives the
 DC-free samples of a word one edge after its sideband and counts from the
@@ -71,13 +74,37 @@ sideband. A bank swap written while the servo gate rises may go to either
 wedge only when the write was in flight at edge ``w_r + 1``, and the wedge
 must then use one bank for all its windows.
 
-With these weights K_PHASE is 671, and one step of VALUE is 0.39 sample
-instead of 2^-11 sample, because the formula for K_PHASE holds for weights
-of the unit pulse and not for weights scaled to 10 bits. ``servo_spread``
-therefore measures 1.35 times the bound at 20 dB. With K_PHASE at 65535 (a
-step of 0.004 sample) it measures 0.92 to 0.98 times the bound, and
-``servo_linearity`` finds the estimate within 0.1 sample of the delay from
--0.56 to +0.56 sample and monotonic from -0.88 to +0.88 sample.
+The phase spread of ``servo_spread`` at 20 dB and the linear range of
+``servo_linearity`` at the specified K_PHASE are given in the following
+table. The spread is taken over 400 marks within a quarter sample of their
+window centre. The bound includes the ADC quantization noise of 1/12 LSB².
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Test
+     - Seed
+     - Result
+   * - ``servo_spread``
+     - 1 to 8
+     - 0.936, 0.983, 0.973, 1.017, 1.048, 1.024, 0.988 and 1.032 times the
+       bound of 0.1009 sample
+   * - ``servo_linearity``
+     - 1
+     - Within 0.1 sample of the delay from -0.50 to +0.50 sample, monotonic
+       from -0.88 to +0.88 sample
+
+With K_PHASE at 65535 the estimate saturates at 0.51 sample, so the linear
+range ends there.
+
+In the split sector of ``servo_wedge`` the wedge is 200 words longer than its
+windows need. STATUS, NCO_STEP, FREQ_INT, VGA_DC and LOAD_PHASE are read
+once the delay line has passed the servo-gate rise and again shortly before
+the fall, and both reads must equal the model's frozen value. The sector
+must then resume and be read exactly. The test runs with the AGC off, so the
+VGA code read is the zone preset, while the DC estimate is held away from
+zero by an offset on the medium.
 
 The model keeps each equalizer tap as the 20-bit live value of the
 specification and lands every adaptation update and tap write on its edge,
@@ -209,11 +236,12 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_servo fifo_full``, ``tb_servo random_ready``,
        ``tb_top servo_fifo_full``
    * - Servo wedges of Lorentzian marks and bursts between sectors and in a
-       split sector, data loop unchanged over the wedge
+       split sector, loop registers unchanged over the wedge and read in it,
+       sector after the wedge read exactly
      - ``tb_top servo_wedge``
-   * - Servo phase spread against ``sqrt((N0/2)/vᵀv)``, linear range
-     - ``tb_top servo_spread`` (failing at the specified K_PHASE, known
-       issue), ``tb_top servo_linearity``
+   * - Servo phase spread within 1.2 times ``sqrt((N0/2)/vᵀv)`` at the
+       specified K_PHASE, linear range
+     - ``tb_top servo_spread``, ``tb_top servo_linearity``
    * - Bank swap requested around the servo-gate rise, bank writes while a
        swap is pending
      - ``tb_top bank_swap_race``
@@ -280,10 +308,11 @@ zone 0. ``make accept-ber`` runs 2 million bits in zones 0, 7 and 15, and
 Every start loads the zone step, and the mark takes a tolerance of 3,
 because the nearest false start over the preamble is six bits away.
 
-The figures of the last 2-million-bit run with the preset phase (seed 1) are
-given in the following table. Note that the channel noise is white up to
-half the sample rate and the AFE has no low-pass, so the detector in zone 0
-sees twice the noise of the band up to half the bit rate.
+The figures of the last 2-million-bit run with the preset phase (seed 1,
+``make accept-ber BER_ARGS=+preset``) are given in the following table. Note
+that the channel noise is white up to half the sample rate and the AFE has no
+low-pass, so the detector in zone 0 sees twice the noise of the band up to
+half the bit rate.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +327,7 @@ sees twice the noise of the band up to half the bit rate.
      - Verdict
    * - 0
      - 2.00
-     - 2.63e-2 (49398)
+     - 2.63e-2 (49449)
      - 2.45e-2 (46041)
      - 1.07
      - 30 of 489
@@ -312,17 +341,76 @@ sees twice the noise of the band up to half the bit rate.
      - Pass
    * - 15
      - 1.03
-     - 6.92e-4 (1385)
+     - 6.92e-4 (1387)
      - 5.01e-4 (1003)
      - 1.38
      - 0 of 489
      - Fail
 
-In zone 15 the floating-point receiver keeps its error count when it takes
-the fixed-point taps, 6-bit ADC samples or equalized samples rounded to 7
-bits. With the 8-tap interpolator and its 1/32-sample phases it makes 1188
-errors, so the interpolator at about one sample per bit accounts for about
-half of the loss, and the rest lies in the block detector.
+In zone 15 the 1387 wrong bits form 583 error events, spread evenly over the
+sector (70 to 80 events in each eighth). Of these, 379 are pairs of data
+errors two bits apart, which are one wrong NRZ bit seen through the 1⊕D²
+postcoder, and 79 are four errors over five bits, which are the tribit event
+of EPR4. The floating-point receiver with taps designed at 20 dB (1041
+errors) makes 449 events, 305 of them single and 57 tribit, which are nearly
+the same proportions. The errors therefore come from a lower margin at every
+bit and not from a start-up, a drift of the taps or the seams of the block
+detector.
+
+The loss was split by ``dv/scripts/ber_float.py --breakdown``, which runs
+the floating-point receiver on the same record with one part of the
+fixed-point chain at a time, as listed in the following table. Each row adds one part to the row above it, except the three rows of
+longer interpolators, which replace the 8-tap sinc of the row before them.
+The taps are the MMSE design at 30 dB that the reference chose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Receiver
+     - Errors
+     - Ratio
+   * - Sinc of 64 taps at the exact bit instants, full-length Viterbi
+     - 1003
+     - 1.00
+   * - The same with 6-bit samples, or with phases in steps of 1/32 sample
+     - 995, 1003
+     - 0.99, 1.00
+   * - Windowed sinc of 8 taps at the exact instants
+     - 1170
+     - 1.17
+   * - Windowed sinc of 12 and of 16 taps at the exact instants
+     - 1046, 1014
+     - 1.04, 1.01
+   * - Coefficient table of the specification (8 taps, 1/32 sample)
+     - 1164
+     - 1.16
+   * - The same on 6-bit samples
+     - 1245
+     - 1.24
+   * - Taps of ``eq_epr4_d20.txt`` (10 bits) and 7-bit equalized samples
+     - 1276
+     - 1.27
+   * - Block detector of the specification (two block grids)
+     - 1296, 1302
+     - 1.29, 1.30
+   * - The block, adaptation on
+     - 1387
+     - 1.38
+
+The 8-tap interpolator at about one sample per bit accounts for most of the
+loss. Near half the sample rate its response depends on the phase, which
+sweeps through every value over a sector, and a fixed equalizer cannot
+follow it. The set-up of
+the test is not the cause. Adaptation off gives 1410 errors against 1017
+(ratio 1.39, with different noise because the tap write-back moves the
+sector timing), the unit of 12 leaves the rounding of the equalized samples
+at 1/12 LSB² against an error power of about 30, and least-squares taps
+trained on the output of the coefficient table give more errors (1508),
+because at 20 dB they trade residual ISI for noise. Meeting the ratio in
+zone 15 would need an interpolator of at least 12 taps, which the
+specification does not allow. The last 85 errors between the emulated chain
+and the block were not traced.
 
 In closed loops the timing loop does not hold lock at 20 dB in zone 0. The
 loads land within 0.12 bit and 0.16 % of the written sector, but the

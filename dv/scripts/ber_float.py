@@ -19,6 +19,10 @@ correctly. A sector delivered short (a missed mark or a late false one) or
 whose bits match the written data better at a shifted position (an early
 false mark) is a framing loss, not a detection error, so it is reported
 apart and left out of both counts.
+
+With --breakdown the receiver is run again with one part of the fixed-point
+chain at a time: shorter interpolators, 6-bit samples, the coefficient table,
+the written taps with 7-bit equalized samples and the block detector.
 """
 
 import argparse
@@ -196,12 +200,157 @@ def viterbi(observed, target, unit):
 
 
 # =============================================================================
+# Parts of the fixed-point chain
+# =============================================================================
+def coefficient_table():
+    """Interpolator coefficients of the specification, 32 phases of 8 taps."""
+    table = np.zeros((32, 8))
+    offsets = np.arange(-3, 5)
+    for phi in range(32):
+        u = offsets - phi / 32.0
+        h = np.sinc(u) * (0.54 + 0.46 * np.cos(np.pi * u / 4.0))
+        c = np.floor(256.0 * h / h.sum() + 0.5)
+        c[3 if phi < 16 else 4] -= c.sum() - 256
+        table[phi] = c / 256.0
+    return table
+
+
+def adc(samples):
+    return np.clip(np.floor(samples + 0.5), -32, 31)
+
+
+def interpolate_short(sector, phase, half, quantize=False, phases=0, table=None):
+    """Samples at the bit instants through a windowed sinc of 2 half taps, on
+    6-bit samples when asked, with the phase truncated to 1/phases sample, or
+    through the coefficient table."""
+    samples = adc(sector.samples) if quantize else sector.samples
+    instants = sector.start + (np.arange(len(sector.nrz)) + phase) * sector.spb - sector.first_sample
+    base = np.floor(instants).astype(int)
+    fraction = instants - base
+    if phases:
+        fraction = np.floor(phases * fraction) / phases
+    offsets = np.arange(-half + 1, half + 1)
+    index = base[:, None] + offsets[None, :]
+    if table is not None:
+        kernel = table[np.floor(32.0 * fraction).astype(int)]
+    else:
+        u = offsets[None, :] - fraction[:, None]
+        kernel = np.sinc(u) * (0.54 + 0.46 * np.cos(np.pi * u / half))
+        kernel /= kernel.sum(axis=1, keepdims=True)
+    inside = (index >= 0) & (index < len(samples))
+    values = np.where(inside, samples[np.clip(index, 0, len(samples) - 1)], 0.0)
+    return (values * kernel).sum(axis=1)
+
+
+def block_detector(observed, target, unit, grid):
+    """Sliding-block detector of the specification: blocks of 32 bits from
+    bit grid on, windows of 48 bits from every start state at metric zero,
+    end state of each block from the survivors of the next window."""
+    rows, length = observed.shape
+    level = lambda b: 2.0 * b - 1.0  # noqa: E731
+    output = np.zeros((8, 2))
+    for s in range(8):
+        for b in (0, 1):
+            output[s, b] = (target[0] * level(b) + target[1] * level(s & 1)
+                            + target[2] * level((s >> 1) & 1) + target[3] * level((s >> 2) & 1))
+    starts = grid + 32 * np.arange((length - grid) // 32) - 16
+    index = starts[:, None] + np.arange(48)[None, :]
+    blocks = len(starts)
+    decided = np.zeros((rows, length), dtype=np.uint8)
+    for r in range(rows):
+        window = np.where((index >= 0) & (index < length), observed[r, np.clip(index, 0, length - 1)], 0.0)
+        metric = np.zeros((blocks, 8))
+        choice = np.zeros((48, blocks, 8), dtype=np.int8)
+        for i in range(48):
+            branch = unit * output[None] ** 2 - 2.0 * window[:, i, None, None] * output[None]
+            best = np.full((blocks, 8), np.inf)
+            pick = np.zeros((blocks, 8), dtype=np.int8)
+            for s in range(8):
+                for b in (0, 1):
+                    t = ((s << 1) | b) & 7
+                    value = metric[:, s] + branch[:, s, b]
+                    better = value < best[:, t]
+                    best[:, t] = np.where(better, value, best[:, t])
+                    pick[:, t] = np.where(better, s, pick[:, t])
+            metric = best
+            choice[i] = pick
+        survivor = np.zeros((blocks, 8, 48), dtype=np.uint8)
+        for end in range(8):
+            state = np.full(blocks, end)
+            for i in range(47, -1, -1):
+                survivor[:, end, i] = state & 1
+                state = choice[i, np.arange(blocks), state]
+        for k in range(blocks - 1):
+            following = metric[k + 1]
+            ends = {int(4 * survivor[k + 1, c, 13] + 2 * survivor[k + 1, c, 14] + survivor[k + 1, c, 15])
+                    for c in np.flatnonzero(following == following.min())}
+            end = min(ends, key=lambda e: (metric[k, e], e))
+            decided[r, starts[k] + 16:starts[k] + 48] = survivor[k, end, 16:48]
+    return decided
+
+
+def breakdown(whole, header, taps, delay):
+    """Errors of the floating-point receiver with one part of the fixed-point
+    chain added at a time."""
+    target = [int(c) for c in header["target"].split(",")]
+    unit = int(header["unit"])
+    phase = float(header["phase"])
+    mode = int(header["postcoder"])
+    table = coefficient_table()
+
+    def count(rows, detector=None):
+        decided = detector(np.array(rows)) if detector else viterbi(np.array(rows), target, unit)
+        errors = 0
+        for sector, nrz in zip(whole, decided):
+            span = slice(sector.data_first, sector.data_first + len(sector.data))
+            errors += int(np.count_nonzero(postcode(nrz, mode)[span] != sector.data))
+        return errors
+
+    def equalized(samples, g, shift, rounded=False):
+        rows = []
+        for y in samples:
+            z = equalize(y, g)
+            if rounded:
+                z = np.clip(np.floor(z + 0.5), -64, 63)
+            aligned = np.zeros(len(z))
+            aligned[: len(z) - shift] = z[shift:]
+            rows.append(aligned)
+        return rows
+
+    steps = [
+        ("sinc of 64 taps", [interpolate(s, phase) for s in whole]),
+        ("sinc of 64 taps, 6-bit samples", [interpolate_short(s, phase, SINC_HALF, quantize=True) for s in whole]),
+        ("sinc of 64 taps, 1/32 sample", [interpolate_short(s, phase, SINC_HALF, phases=32) for s in whole]),
+        ("windowed sinc of 8 taps", [interpolate_short(s, phase, 4) for s in whole]),
+        ("windowed sinc of 12 taps", [interpolate_short(s, phase, 6) for s in whole]),
+        ("windowed sinc of 16 taps", [interpolate_short(s, phase, 8) for s in whole]),
+        ("coefficient table", [interpolate_short(s, phase, 4, table=table) for s in whole]),
+    ]
+    for label, samples in steps:
+        print(f"breakdown: {label}: {count(equalized(samples, taps, delay))} errors", flush=True)
+
+    samples = [interpolate_short(s, phase, 4, quantize=True, table=table) for s in whole]
+    print(f"breakdown: coefficient table, 6-bit samples: {count(equalized(samples, taps, delay))} errors")
+    if "taps" not in header:
+        return
+    fixed_taps = np.array([int(g) for g in header["taps"].split(",")]) / 32.0
+    fixed_delay = int(header["delay"])
+    rows = equalized(samples, fixed_taps, fixed_delay, rounded=True)
+    print(f"breakdown: written taps, 7-bit samples: {count(rows)} errors", flush=True)
+    for grid in (0, 11):
+        errors = count(rows, lambda observed: block_detector(observed, target, unit, grid))
+        print(f"breakdown: block detector on grid {grid}: {errors} errors", flush=True)
+
+
+# =============================================================================
 # Main
 # =============================================================================
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("record")
     parser.add_argument("--result", help="file for the BER line and the verdict")
+    parser.add_argument("--breakdown", action="store_true",
+                        help="also count the errors with parts of the fixed-point chain")
     args = parser.parse_args()
 
     header, sectors = read_record(args.record)
@@ -255,8 +404,10 @@ def main():
         taps, delay, mse = designs[whole[0].spb] if whole else (np.zeros(TAPS), 0, 0.0)
         print(f"float taps at {label} {noise_snr:g} dB: {' '.join(f'{t:.3f}' for t in taps)}"
               f" delay {delay} mse {mse:.3f} errors {errors}")
-        results.append(errors)
-    float_errors = min(results)
+        results.append((errors, taps, delay))
+    float_errors, best_taps, best_delay = min(results, key=lambda r: r[0])
+    if args.breakdown and whole:
+        breakdown(whole, header, best_taps, best_delay)
 
     print(f"lost sectors {len(short) + len(shifted)} of {len(sectors)}: {len(short)} delivered short,"
           f" {len(shifted)} framed on a false mark")

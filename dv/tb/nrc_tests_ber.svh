@@ -593,8 +593,11 @@ class nrc_test_ber_point extends nrc_adapt_test;
     $fwrite(file, "channel target %0d,%0d,%0d,%0d unit %0d density %.4f amplitude %.4f",
             eq_case.target[0], eq_case.target[1], eq_case.target[2], eq_case.target[3],
             eq_case.unit, eq_case.density, eq_case.amplitude);
-    $fwrite(file, " snr %.4f design_snr %.4f phase %.4f postcoder %0d zone %0d\n",
-            env.source.channel.snr_db, eq_case.snr, eq_case.phase, postcoder, point_zone);
+    $fwrite(file, " snr %.4f design_snr %.4f phase %.4f postcoder %0d zone %0d delay %0d taps ",
+            env.source.channel.snr_db, eq_case.snr, eq_case.phase, postcoder, point_zone,
+            eq_case.delay);
+    foreach (eq_case.taps[i]) $fwrite(file, "%s%0d", (i == 0) ? "" : ",", eq_case.taps[i]);
+    $fwrite(file, "\n");
 
     sectors = (total_bits + int'(sector_bits) - 1) / int'(sector_bits);
     for (int s = 0; s < sectors; s++) begin

@@ -59,7 +59,8 @@ class nrc_servo_test extends nrc_loop_test;
       weights[i] = int'($floor(weight_scale * pulse_slope(real'(i) - MarkCentre) + 0.5));
       weight_energy += longint'(weights[i]) * weights[i];
     end
-    phase_k = int'($floor(weight_scale * 2.0 ** 25 / (mark_amplitude * real'(weight_energy)) + 0.5));
+    phase_k =
+        int'($floor(weight_scale * 2.0 ** 25 / (mark_amplitude * real'(weight_energy)) + 0.5));
     void'($value$plusargs("phase_k=%d", phase_k));
     if (phase_k > 65535) phase_k = 65535;
   endfunction
@@ -311,6 +312,10 @@ endclass
 // =============================================================================
 class nrc_test_servo_wedge extends nrc_servo_test;
 
+  localparam int FreezeWords = 200;
+  localparam int ReadWords = 24;
+  localparam int FreezeMargin = 8;
+
   real mark_error_max;
   real offset;
 
@@ -432,6 +437,65 @@ class nrc_test_servo_wedge extends nrc_servo_test;
              env.model.dc_estimate());
   endtask
 
+  // Loop registers read twice in the wedge of a split sector, first once
+  // the delay line has passed the rise and again shortly before the fall.
+  // Both reads must give the model's value for the wedge.
+  task check_frozen(nrc_sector_plan plan);
+    int unsigned        addrs       [5];
+    logic        [31:0] early       [5];
+    logic        [31:0] late        [5];
+    longint             first_read;
+    longint             second_read;
+    addrs = '{
+        nrc_off_status(),
+        nrc_off_nco_step(),
+        nrc_off_freq_int(),
+        nrc_off_vga_dc(),
+        nrc_off_load_phase()
+    };
+    while (env.word < plan.servo_rise + 12 + FreezeMargin) env.wait_words(1);
+    first_read = env.word;
+    foreach (addrs[i]) read_frozen(addrs[i], "early in the wedge", early[i]);
+    if (early[0][6:4] != 3'd6)
+      fail_test($sformatf("split sector: STATUS 0x%08x in the wedge, ACQ_STATE not Wedge", early[0]
+                ));
+    while (env.word < plan.servo_fall - FreezeMargin - ReadWords * $size(addrs)) env.wait_words(1);
+    second_read = env.word;
+    foreach (addrs[i]) begin
+      read_frozen(addrs[i], "late in the wedge", late[i]);
+      if (late[i] !== early[i])
+        fail_test($sformatf(
+                  "split sector: 0x%03x moved from 0x%08x to 0x%08x in the wedge",
+                  addrs[i],
+                  early[i],
+                  late[i]
+                  ));
+    end
+    if (env.word >= plan.servo_fall)
+      fail_test(
+          $sformatf(
+          "split sector: reads ran to word %0d, past the fall at %0d", env.word, plan.servo_fall));
+    $display(
+        "servo: wedge from word %0d to %0d read at %0d and %0d to %0d, STATUS 0x%08x, FREQ_INT 0x%08x, VGA_DC 0x%08x",
+        plan.servo_rise, plan.servo_fall, first_read, second_read, env.word, early[0], early[2],
+        early[3]);
+  endtask
+
+  // One read against the model, which must hold the same value over the
+  // access, so that the edge where the read lands does not matter.
+  task read_frozen(int unsigned addr, string what, output logic [31:0] data);
+    logic [31:0] expected = env.model.reg_read(addr);
+    env.reg_read(addr, data);
+    if (env.model.reg_read(addr) !== expected)
+      fail_test(
+          $sformatf(
+          "split sector: the model's 0x%03x moved during a read %s (word %0d)", addr, what, env.word
+          ));
+    if (data !== expected)
+      fail_test($sformatf(
+                "split sector: 0x%03x reads 0x%08x %s, model 0x%08x", addr, data, what, expected));
+  endtask
+
   // A split sector whose wedge holds data-rate bits under all eight windows.
   // The results follow the model exactly, and the sector resumes after the
   // wedge with the loop that flywheeled through it.
@@ -454,7 +518,8 @@ class nrc_test_servo_wedge extends nrc_servo_test;
     plan.resync_offset = random_offset(8.0);
     plan.writer = new_writer(split_bits);
     plan.resync = new_writer(sector_bits - split_bits);
-    schedule_split(plan, position / 8 + 12);
+    schedule_split(plan, position / 8 + 12 + FreezeWords);
+    check_frozen(plan);
     finish_plans();
     split_bits = 0;
     program_sync();
