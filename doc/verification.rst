@@ -256,7 +256,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Detection quality at PW50/T 2.0 and 20 dB against a floating-point
        receiver, rms timing error in Track
      - ``tb_top ber_point`` (preset phase passing, closed loops failing,
-       known issue), ``make accept-ber`` at 2 million bits a point
+       known issue), ``make accept-ber`` at 2 million bits a point (zone 15
+       failing at 1.38)
 
 Detection quality
 =================
@@ -407,10 +408,11 @@ the test is not the cause. Adaptation off gives 1410 errors against 1017
 sector timing), the unit of 12 leaves the rounding of the equalized samples
 at 1/12 LSB² against an error power of about 30, and least-squares taps
 trained on the output of the coefficient table give more errors (1508),
-because at 20 dB they trade residual ISI for noise. Meeting the ratio in
-zone 15 would need an interpolator of at least 12 taps, which the
-specification does not allow. The last 85 errors between the emulated chain
-and the block were not traced.
+because at 20 dB they trade residual ISI for noise. An interpolator of 12
+taps loses 4 % where the 8 taps lose 17 %, which scales the chain to an
+estimated 1.24 times the reference. The specification fixes 8 taps, so the
+miss in zone 15 is a limit of the specification. The last 85 errors between
+the emulated chain and the block were not traced.
 
 In closed loops the timing loop does not hold lock at 20 dB in zone 0. The
 loads land within 0.12 bit and 0.16 % of the written sector, but the

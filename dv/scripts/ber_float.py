@@ -298,6 +298,10 @@ def breakdown(whole, header, taps, delay):
     mode = int(header["postcoder"])
     table = coefficient_table()
 
+    # The testbench presets the phase half a table step late, because the
+    # block truncates the phase to 1/32 sample.
+    centred = phase + 1.0 / (64.0 * whole[0].spb)
+
     def count(rows, detector=None):
         decided = detector(np.array(rows)) if detector else viterbi(np.array(rows), target, unit)
         errors = 0
@@ -324,12 +328,12 @@ def breakdown(whole, header, taps, delay):
         ("windowed sinc of 8 taps", [interpolate_short(s, phase, 4) for s in whole]),
         ("windowed sinc of 12 taps", [interpolate_short(s, phase, 6) for s in whole]),
         ("windowed sinc of 16 taps", [interpolate_short(s, phase, 8) for s in whole]),
-        ("coefficient table", [interpolate_short(s, phase, 4, table=table) for s in whole]),
+        ("coefficient table", [interpolate_short(s, centred, 4, table=table) for s in whole]),
     ]
     for label, samples in steps:
         print(f"breakdown: {label}: {count(equalized(samples, taps, delay))} errors", flush=True)
 
-    samples = [interpolate_short(s, phase, 4, quantize=True, table=table) for s in whole]
+    samples = [interpolate_short(s, centred, 4, quantize=True, table=table) for s in whole]
     print(f"breakdown: coefficient table, 6-bit samples: {count(equalized(samples, taps, delay))} errors")
     if "taps" not in header:
         return

@@ -596,7 +596,8 @@ class nrc_test_ber_point extends nrc_adapt_test;
     $fwrite(file, " snr %.4f design_snr %.4f phase %.4f postcoder %0d zone %0d delay %0d taps ",
             env.source.channel.snr_db, eq_case.snr, eq_case.phase, postcoder, point_zone,
             eq_case.delay);
-    foreach (eq_case.taps[i]) $fwrite(file, "%s%0d", (i == 0) ? "" : ",", eq_case.taps[i]);
+    $fwrite(file, "%0d", eq_case.taps[0]);
+    for (int i = 1; i < Taps; i++) $fwrite(file, ",%0d", eq_case.taps[i]);
     $fwrite(file, "\n");
 
     sectors = (total_bits + int'(sector_bits) - 1) / int'(sector_bits);
