@@ -351,7 +351,7 @@ half the bit rate.
 In zone 15 the 1387 wrong bits form 583 error events, spread evenly over the
 sector (70 to 80 events in each eighth). Of these, 379 are pairs of data
 errors two bits apart, which are one wrong NRZ bit seen through the 1⊕D²
-postcoder, and 79 are four errors over five bits, which are the tribit event
+postcoder, and 79 span five bits, the pattern of the tribit error event
 of EPR4. The floating-point receiver with taps designed at 20 dB (1041
 errors) makes 449 events, 305 of them single and 57 tribit, which are nearly
 the same proportions. The errors therefore come from a lower margin at every
@@ -360,9 +360,11 @@ detector.
 
 The loss was split by ``dv/scripts/ber_float.py --breakdown``, which runs
 the floating-point receiver on the same record with one part of the
-fixed-point chain at a time, as listed in the following table. Each row adds one part to the row above it, except the three rows of
-longer interpolators, which replace the 8-tap sinc of the row before them.
-The taps are the MMSE design at 30 dB that the reference chose.
+fixed-point chain at a time, as listed in the following table. Each row adds
+one part to the row above it, except the rows of windowed sincs, which
+replace the 64-tap sinc. The taps are the MMSE design at 30 dB that the
+reference chose, and the table phase is centred as the testbench presets it
+(half a table step late).
 
 .. list-table::
    :header-rows: 1
@@ -374,45 +376,49 @@ The taps are the MMSE design at 30 dB that the reference chose.
    * - Sinc of 64 taps at the exact bit instants, full-length Viterbi
      - 1003
      - 1.00
-   * - The same with 6-bit samples, or with phases in steps of 1/32 sample
+   * - The same with 6-bit samples, or with phases truncated to 1/32 sample
      - 995, 1003
      - 0.99, 1.00
-   * - Windowed sinc of 8 taps at the exact instants
-     - 1170
-     - 1.17
-   * - Windowed sinc of 12 and of 16 taps at the exact instants
-     - 1046, 1014
-     - 1.04, 1.01
+   * - Windowed sinc of 8, 12 and 16 taps at the exact instants
+     - 1170, 1046, 1014
+     - 1.17, 1.04, 1.01
    * - Coefficient table of the specification (8 taps, 1/32 sample)
-     - 1164
-     - 1.16
+     - 1313
+     - 1.31
    * - The same on 6-bit samples
-     - 1245
-     - 1.24
+     - 1326
+     - 1.32
    * - Taps of ``eq_epr4_d20.txt`` (10 bits) and 7-bit equalized samples
-     - 1276
-     - 1.27
-   * - Block detector of the specification (two block grids)
-     - 1296, 1302
-     - 1.29, 1.30
+     - 1371
+     - 1.37
+   * - Block detector of the specification (block grids at bits 0 and 11)
+     - 1397, 1383
+     - 1.39, 1.38
    * - The block, adaptation on
      - 1387
      - 1.38
 
-The 8-tap interpolator at about one sample per bit accounts for most of the
-loss. Near half the sample rate its response depends on the phase, which
-sweeps through every value over a sector, and a fixed equalizer cannot
-follow it. The set-up of
-the test is not the cause. Adaptation off gives 1410 errors against 1017
-(ratio 1.39, with different noise because the tap write-back moves the
-sector timing), the unit of 12 leaves the rounding of the equalized samples
-at 1/12 LSB² against an error power of about 30, and least-squares taps
-trained on the output of the coefficient table give more errors (1508),
-because at 20 dB they trade residual ISI for noise. An interpolator of 12
-taps loses 4 % where the 8 taps lose 17 %, which scales the chain to an
-estimated 1.24 times the reference. The specification fixes 8 taps, so the
-miss in zone 15 is a limit of the specification. The last 85 errors between
-the emulated chain and the block were not traced.
+The emulated chain reproduces the count of the block, and with a full-length
+Viterbi 1294 of its 1371 errors are errors of the block. The 8-tap
+interpolator at about one sample per bit therefore accounts for the loss. A
+windowed sinc of 8 taps loses 17 % where 12 taps lose 4 %, and the table
+with its 1/32-sample phases loses a further 12 %. Near half the sample rate
+the response of a short interpolator depends on the phase, which sweeps
+through every value over a sector, and a fixed equalizer cannot follow it.
+The count is also sensitive to where the samples fall. With the phase
+truncated but not centred (on average 1/64 sample early) the table gives
+1164 errors, and the 64-tap receiver gives 1060 when it samples 1/64 sample
+late.
+
+The set-up of the test is not the cause. Adaptation leaves the taps where
+they were written (all 197 sectors traced with ``+ber_trace`` started from
+the written taps), and adaptation off gives 1410 errors against 1017 (ratio
+1.39, with different noise because the tap write-back moves the sector
+timing). Taps designed by least squares for the coefficient table, at 26 to
+40 dB, give 1330 to 1406 errors. The unit of 12 leaves the rounding of the
+equalized samples at 1/12 LSB² against an error power of about 30. Meeting
+1.3 in zone 15 would need a longer interpolator or finer phases than the
+specification gives, so the miss is a limit of the specification.
 
 In closed loops the timing loop does not hold lock at 20 dB in zone 0. The
 loads land within 0.12 bit and 0.16 % of the written sector, but the
