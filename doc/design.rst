@@ -131,6 +131,32 @@ response held stable. The core-in-reset flag is set asynchronously by
 ``rst_ni``, synchronized into ``pclk_i`` and acted on only after
 synchronization.
 
+The flag flop is cleared by the first ``pclk_i`` edge that samples the
+synchronized word-clock reset released while the synchronized flag is set,
+so it also serves as the first stage of its synchronizer. The access
+sequence drops a waiting request on the edge where it sees the flag, which
+is the same edge, and the clear therefore does not wait for the request to
+fall. The word-clock side arms only after it has sampled both the request
+and the flag low, so a request raised before the reset is never taken. The
+resulting ``pclk_i`` edge counts are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Synchronized flag
+   * - ``rst_ni`` falls
+     - Set after the second or third edge
+   * - Word-clock logic leaves reset, flag already seen
+     - Clear after the third or fourth edge
+   * - ``rst_ni`` pulse shorter than a ``pclk_i`` cycle
+     - Clear after the fifth or sixth edge from the fall
+
+While the synchronized APB reset is asserted the flag flop clears as soon as
+the word-clock reset is released, because the synchronizer is held at zero
+and no access can be waiting.
+
 Interrupts and cause counters
 -----------------------------
 

@@ -62,6 +62,7 @@
 #define NRC_SV_MARK_COUNT     4u
 #define NRC_SV_BURST_COUNT    4u
 #define NRC_SV_WEIGHT_COUNT   16u
+#define NRC_SV_TEMPLATE_COUNT 16u
 #define NRC_CAUSE_COUNT_FIRST 1u
 #define NRC_CAUSE_COUNT_LAST  6u
 
@@ -240,6 +241,15 @@
 /* CAUSE_COUNTc, wrapping count of bad packets with cause c */
 #define NRC_CAUSE_COUNT_VALUE_SHIFT         0u
 #define NRC_CAUSE_COUNT_VALUE_MASK          0xFFFFFFFFu
+
+/* Error causes, the index c of CAUSE_COUNTc and TUSER[4:2] */
+#define NRC_CAUSE_NONE                      0u
+#define NRC_CAUSE_NO_PREAMBLE               1u
+#define NRC_CAUSE_SYNC_MISS                 2u
+#define NRC_CAUSE_READ_EARLY                3u
+#define NRC_CAUSE_SERVO_EARLY               4u
+#define NRC_CAUSE_LOSS_OF_LOCK              5u
+#define NRC_CAUSE_OVERFLOW                  6u
 
 /* SV_CTRL, SWAP reads 1 while pending, DROP clears on a write of 1 */
 #define NRC_SV_CTRL_EN_SHIFT                0u

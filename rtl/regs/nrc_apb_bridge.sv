@@ -62,23 +62,25 @@ module nrc_apb_bridge (
   // The flag is set asynchronously by the raw core reset and cleared on the
   // first pclk_i edge that samples the word-clock reset released, which makes
   // it the first stage of its own synchronizer. The synchronized flag is seen
-  // on the second or third pclk_i edge after rst_ni falls. When rst_ni is held
-  // low for five pclk_i cycles or more, it clears on the third or fourth edge
-  // after the word-clock logic leaves reset.
+  // on the second or third pclk_i edge after rst_ni falls, and it clears on
+  // the third or fourth edge after the word-clock logic leaves reset.
   //
-  // The flag is also held until the APB side has seen it and dropped its
-  // request. The word-clock side takes no access before it sees the flag
-  // clear, because a reset pulse shorter than a pclk_i cycle must still abort
-  // the waiting access rather than let it run after the reset. While the APB
-  // side is in reset the flag clears without these checks, since its
-  // synchronizer is held at zero.
+  // The flag is also held until the APB side has seen it, because a reset
+  // pulse shorter than a pclk_i cycle must still abort the waiting access.
+  // The access sequence drops its request on the edge where it sees the flag,
+  // which is the edge that clears it, so the clear does not wait for req_q.
+  // After a short pulse the synchronized flag is low again by the sixth edge
+  // after rst_ni fell. The word-clock
+  // side takes no access before it has seen both the request and the flag
+  // low. While the APB side is in reset the flag clears without these
+  // checks, since its synchronizer is held at zero.
   logic            core_in_reset_q;
   logic            core_in_reset;
 
   always_ff @(posedge pclk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       core_in_reset_q <= 1'b1;
-    end else if (rst_ni && ((core_in_reset && !req_q) || !preset_ni)) begin
+    end else if (rst_ni && (core_in_reset || !preset_ni)) begin
       core_in_reset_q <= 1'b0;
     end
   end
@@ -262,17 +264,31 @@ module nrc_apb_bridge (
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // APB side
   `NRC_ASSERT(ReqRiseAckLow_A, $rose(req_q) |-> !$past(ack_sync), pclk_i, preset_ni)
+  `NRC_ASSERT(ReqOnlyPending_A, req_q |-> state_q == Pending, pclk_i, preset_ni)
+  `NRC_ASSERT(ReqHeldUntilAck_A, req_q && !ack_sync && !core_in_reset |=> req_q, pclk_i, preset_ni)
   `NRC_ASSERT(ReqPayloadStable_A, req_q && $past(req_q) |-> $stable(request_q), pclk_i, preset_ni)
   `NRC_ASSERT(ReqLowInCoreReset_A, $past(core_in_reset) |-> !req_q, pclk_i, preset_ni)
   `NRC_ASSERT(ReadyOneCycle_A, pready_q |=> !pready_q, pclk_i, preset_ni)
   `NRC_ASSERT(ReadyInAccess_A, pready_q |-> apb_psel_i && apb_penable_i, pclk_i, preset_ni)
   `NRC_ASSERT(ErrorInCoreReset_A, pready_q && $past(core_in_reset)
                                   |-> pslverr_q && (prdata_q == '0), pclk_i, preset_ni)
+  `NRC_ASSERT(ReadyFromAckOrReset_A, pready_q |-> $past(core_in_reset || (req_q && ack_sync)),
+              pclk_i, preset_ni)
+  `NRC_ASSERT(ErrorOnlyWithReady_A, pslverr_q |-> pready_q && (prdata_q == '0), pclk_i, preset_ni)
+  `NRC_ASSERT(FlagHeldUntilSeen_A, core_in_reset_q && !core_in_reset |=> core_in_reset_q, pclk_i,
+              preset_ni)
+
+  // word-clock side
 
   `NRC_ASSERT(AccessOneCycle_A, reg_req_o |=> !reg_req_o && ack_q)
   `NRC_ASSERT(AccessOnlyArmed_A, reg_req_o |-> armed_q && req_sync)
   `NRC_ASSERT(AckFollowsAccess_A, $rose(ack_q) |-> $past(reg_req_o))
   `NRC_ASSERT(AckHeldWhileReq_A, ack_q && req_sync |=> ack_q)
+  `NRC_ASSERT(AckFallsWithReq_A, !req_sync |=> !ack_q)
+  `NRC_ASSERT(ArmedOutOfReset_A, armed_q |-> !core_in_reset_clk)
+  `NRC_ASSERT(ArmedKept_A, armed_q |=> armed_q)
+  `NRC_ASSERT(ResponseHeld_A, !reg_req_o |=> $stable({resp_rdata_q, resp_err_q}))
 
 endmodule

@@ -629,13 +629,25 @@ module nrc_regfile
   `NRC_ASSERT(OneBlockHit_A, $onehot0({tap_hit, servo_hit, zone_hit, cause_hit}))
   `NRC_ASSERT(LockedWriteRefused_A, reg_write_i && servo_locked |-> reg_err_o)
   `NRC_ASSERT(WriteOnlyWhenLegal_A, write_en |-> mapped && !read_only && (reg_strb_i == 4'hF))
+  `NRC_ASSERT(PartialWriteRefused_A, reg_write_i && (reg_strb_i != 4'hF) |-> reg_err_o)
+  `NRC_ASSERT(ReadOnlyWriteRefused_A, reg_write_i && read_only |-> reg_err_o)
+  `NRC_ASSERT(UnmappedRefused_A, !mapped |-> reg_err_o && (reg_rdata_o == '0))
+  `NRC_ASSERT(ConfigHeldWithoutWrite_A, !$past(write_en) |-> (cfg_q.eq_tap_write == '0) &&
+              (zone_q == $past(zone_q)) && (cfg_q.zone == $past(cfg_q.zone)))
   `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
   `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
   `NRC_ASSERT(FlagClearedByWrite_A, ($past(irq_status_q) & ~$past(irq_clear) & ~irq_status_q) == '0)
   `NRC_ASSERT(FlagSetByEvent_A, (irq_status_q & ~$past(irq_status_q) & ~$past(irq_set)) == '0)
   `NRC_ASSERT(FlagSetWins_A, (irq_status_q & $past(irq_set)) == $past(irq_set))
   `NRC_ASSERT(IrqFromFlop_A, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `NRC_ASSERT(EnableOnlyByWrite_A, $changed(irq_enable_q)
+                                   |-> $past(write_en && (word == IrqEnableOffset[11:2])))
+  `NRC_ASSERT(PacketCountStep_A, packets_q == $past(packets_q + 32'(status_q.packet_done)))
+  `NRC_ASSERT(BadCountStep_A, bad_packets_q == $past(
+              bad_packets_q + 32'(status_q.packet_done && status_q.packet_bad)))
   `NRC_ASSERT(OneCausePerPacket_A, $onehot0(cause_step[CauseCounters-2:0]))
+  `NRC_ASSERT(OverflowCountOnce_A, overflow_packet_q |-> !cause_step[CauseCounters-1])
+
   `NRC_ASSERT(CauseWithPacket_A,
               status_i.packet_bad || !status_i.packet_done || (status_i.packet_cause == CauseNone))
 

@@ -239,5 +239,9 @@ module nrc_servo_regs
   `NRC_ASSERT(SwapClearsPending_A, swap |=> !pending_q && (active_q != $past(active_q)))
   `NRC_ASSERT(RequestHeldUntilRise_A, pending_q && !servo_rise_i |=> pending_q)
   `NRC_ASSERT(DropSetWins_A, drop_i |=> drop_q)
+  `NRC_ASSERT(DropClearedByWrite_A, $fell(drop_q) |-> $past(drop_clear))
+  `NRC_ASSERT(DropCountStep_A, drops_q == $past(drops_q + 32'(drop_i)))
+  `NRC_ASSERT(PendingFromRequest_A, $rose(pending_q) |-> $past(swap_request))
+  `NRC_ASSERT(LockedOnlyBank_A, locked_o |-> bank_hit)
 
 endmodule
