@@ -202,7 +202,12 @@ once per attempt.
 
 CAUSE_COUNT1 to CAUSE_COUNT5 take ``packet_cause``, the cause field of the
 beat that carries ``packet_done``. CAUSE_COUNT6 counts a packet at its
-first dropped beat. A flop marks the packet from a drop of a non-last beat
+first dropped beat. PACKETS, BAD_PACKETS and the BAD flag follow the beat
+as the framer hands it over, so a packet that the skid buffer makes bad
+counts in CAUSE_COUNT6 and sets OVERFLOW, but does not count in
+BAD_PACKETS or set BAD unless the framer already marked it bad. A packet
+bad with cause 1 to 5 that is then cut by an overflow counts in both its
+own counter and CAUSE_COUNT6. A flop marks the packet from a drop of a non-last beat
 until its last beat, and further drops while it is set are not counted.
 Note that an attempt swallowed after the 255-attempt wait counter has
 saturated is still counted, although the skid buffer sends no packet for

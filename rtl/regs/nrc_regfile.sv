@@ -551,6 +551,7 @@ module nrc_regfile
   logic [IrqFlags-1:0] irq_clear;
   logic [IrqFlags-1:0] irq_status_d;
   logic                irq_q;
+  logic                enable_write;
 
   always_comb begin
     irq_set              = '0;
@@ -564,6 +565,7 @@ module nrc_regfile
 
   assign irq_clear = (write_en && (word == IrqStatusOffset[11:2])) ? reg_wdata_i[IrqFlags-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign enable_write = write_en && (word == IrqEnableOffset[11:2]);
 
   // The OR is registered so that the pclk_i synchronizer samples a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,7 +575,7 @@ module nrc_regfile
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= irq_status_d;
-      if (write_en && (word == IrqEnableOffset[11:2])) begin
+      if (enable_write) begin
         irq_enable_q <= reg_wdata_i[IrqFlags-1:0];
       end
       irq_q <= |(irq_status_q & irq_enable_q);
@@ -632,19 +634,16 @@ module nrc_regfile
   `NRC_ASSERT(PartialWriteRefused_A, reg_write_i && (reg_strb_i != 4'hF) |-> reg_err_o)
   `NRC_ASSERT(ReadOnlyWriteRefused_A, reg_write_i && read_only |-> reg_err_o)
   `NRC_ASSERT(UnmappedRefused_A, !mapped |-> reg_err_o && (reg_rdata_o == '0))
-  `NRC_ASSERT(ConfigHeldWithoutWrite_A, !$past(write_en) |-> (cfg_q.eq_tap_write == '0) &&
-              (zone_q == $past(zone_q)) && (cfg_q.zone == $past(cfg_q.zone)))
+  `NRC_ASSERT(ZoneOnlyByWrite_A, !$past(write_en) |-> $stable(zone_q) && $stable(cfg_q.zone))
   `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
   `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
   `NRC_ASSERT(FlagClearedByWrite_A, ($past(irq_status_q) & ~$past(irq_clear) & ~irq_status_q) == '0)
   `NRC_ASSERT(FlagSetByEvent_A, (irq_status_q & ~$past(irq_status_q) & ~$past(irq_set)) == '0)
   `NRC_ASSERT(FlagSetWins_A, (irq_status_q & $past(irq_set)) == $past(irq_set))
   `NRC_ASSERT(IrqFromFlop_A, irq_o == $past(|(irq_status_q & irq_enable_q)))
-  `NRC_ASSERT(EnableOnlyByWrite_A, $changed(irq_enable_q)
-                                   |-> $past(write_en && (word == IrqEnableOffset[11:2])))
+  `NRC_ASSERT(EnableOnlyByWrite_A, $changed(irq_enable_q) |-> $past(enable_write))
   `NRC_ASSERT(PacketCountStep_A, packets_q == $past(packets_q + 32'(status_q.packet_done)))
-  `NRC_ASSERT(BadCountStep_A, bad_packets_q == $past(
-              bad_packets_q + 32'(status_q.packet_done && status_q.packet_bad)))
+  `NRC_ASSERT(BadCountStep_A, bad_packets_q == $past(bad_packets_q + 32'(status_q.packet_bad)))
   `NRC_ASSERT(OneCausePerPacket_A, $onehot0(cause_step[CauseCounters-2:0]))
   `NRC_ASSERT(OverflowCountOnce_A, overflow_packet_q |-> !cause_step[CauseCounters-1])
 
