@@ -732,7 +732,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
       watch_ports();
     join_none
 
-    setup_loops();
+    // The LOCK event needs the loss-of-lock threshold of the PR4 error levels
+    setup_loops("eq_pr4_d20.txt", "table");
     sector_bits = 2048;
     program_sync();
     saved_window_high = window_high;
