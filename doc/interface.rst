@@ -351,11 +351,11 @@ following holds:
 * the core-in-reset flag is set,
 * the address is not mapped,
 * a write has ``pstrb`` other than 0xF,
-* a write goes to a register whose access type is RO.
+* a write goes to a register whose access type is RO,
 * a write goes to a servo bank register while a bank swap is pending.
 
-A read of a write-only field returns zero. Reserved bits read as zero and
-ignore writes.
+``pstrb`` is ignored on reads. A read of a write-only field returns zero.
+Reserved bits read as zero and ignore writes.
 
 Datapath
 ========
@@ -1065,15 +1065,28 @@ and enables are zero and ``irq_o`` falls through the synchronizer.
 CAUSE_COUNTc for c = 1 to 5 counts the packets whose last beat, as the
 framer hands it to the output buffer, carries cause *c*. CAUSE_COUNT6 counts
 the packets that the output buffer makes bad with cause OVERFLOW, once per
-packet. A counter read on the edge of an increment returns the value before
-it, and the increment is kept.
+packet. A packet handed over bad with cause *c* and then cut by the output
+buffer counts in CAUSE_COUNTc and in CAUSE_COUNT6. BAD and BAD_PACKETS follow
+the BAD bit as the framer hands the last beat to the output buffer, so a
+packet that only the output buffer makes bad sets OVERFLOW and counts only
+in CAUSE_COUNT6. Every beat turned away at the output buffer sets OVERFLOW,
+including the counted beats of later attempts while an end beat waits. A
+loss of lock declared at or after the end index of its attempt has no effect
+and sets no flag. While ``preset_ni`` is asserted ``irq_o`` is low, and it
+shows the flags again by the third ``pclk_i`` edge after the APB side leaves
+reset.
+
+A read of PACKETS, BAD_PACKETS, SV_DROPS or CAUSE_COUNTc on the edge of an
+increment returns the value before it, and the increment is kept.
 
 Register map
 ------------
 
 Registers are 32 bits wide at byte offsets in the word-clock domain. The map
 is given in the following table. Access types are RW (read and write) and RO
-(read only). Every address not listed is unmapped.
+(read only). The flags of IRQ_STATUS and SV_CTRL.DROP are cleared by writing
+1, and SV_CTRL.SWAP is set by writing 1. Every address not listed is
+unmapped.
 
 .. list-table::
    :header-rows: 1
