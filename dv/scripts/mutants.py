@@ -5,11 +5,13 @@
 """Draws mutant lines with shuf and runs each mutant against its test.
 
 draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
-      datapath lines, each with a fault from a fixed operator list.
+      datapath lines, each with a fault from a fixed operator list. With
+      --only the lines are drawn from the named folders or files alone.
 apply writes a copy of the tree with one row applied, for an equivalence proof.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
-      wall-clock time-out is not a kill.
+      wall-clock time-out is not a kill. The test output of each row is kept
+      in m<id>.log in the build folder.
 """
 
 import argparse
@@ -36,6 +38,12 @@ UNIT_TESTS = {
     "seq": ("tb_top", "sync_window", "1"),
     "regs": ("tb_top", "regs_basic", "1"),
     "common": ("tb_top", "preset_zones", "1"),
+    "servo": ("tb_servo", "random_windows", "1"),
+}
+
+# files whose unit test does not exercise them
+FILE_TESTS = {
+    "rtl/eq/nrc_eq_adapt.sv": ("tb_top", "lms_converge", "1"),
 }
 
 # fixed operator list: (name, pattern, replacement)
@@ -80,9 +88,12 @@ def rtl_files():
     return sorted(files)
 
 
-def candidates():
+def candidates(only=None):
     control, data = [], []
     for path in rtl_files():
+        if only and not any(path == o.rstrip("/") or path.startswith(o.rstrip("/") + "/")
+                            for o in only):
+            continue
         unit = path.split(os.sep)[1] if path.count(os.sep) > 1 else "top"
         if unit not in UNIT_TESTS:
             continue
@@ -134,7 +145,7 @@ def mutate(text, rng):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
-    control, data = candidates()
+    control, data = candidates(args.only)
     rng = random.Random()
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for kind, pool, count in (("control", control, args.count // 2),
@@ -151,7 +162,7 @@ def draw(args):
             if new is None:
                 continue
             unit = path.split(os.sep)[1]
-            bench, test, seed = UNIT_TESTS[unit]
+            bench, test, seed = FILE_TESTS.get(path, UNIT_TESTS[unit])
             rows.append(dict(id=str(next_id), unit=unit, kind=kind, file=path, line=number,
                              old=text, new=new, bench=bench, test=test, seed=seed, note=name))
             taken.add((path, text))
@@ -206,6 +217,8 @@ def run_row(row, build, makefile_jobs):
                                 capture_output=True, text=True, timeout=2400, cwd=work)
     except subprocess.TimeoutExpired:
         return row, "timeout"
+    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
     passed = result.returncode == 0 and f"TEST PASSED {row['test']}" in result.stdout
     shutil.rmtree(work, ignore_errors=True)
     return row, "survived" if passed else "killed"
@@ -257,6 +270,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--only", nargs="+", help="rtl folders or files to draw from")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
