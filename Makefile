@@ -30,8 +30,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth clean benches $(BENCHES) \
-        accept-ber
+.PHONY: all ci lint test elab formal formal-compactor formal-skid mutants mutants-draw synth \
+        clean benches $(BENCHES) accept-ber
 
 all: lint elab test
 
@@ -74,11 +74,24 @@ test: benches
 	    --build $(BUILD)/sim --jobs $(JOBS)
 
 # ------------------------------------------------------------------------------
-# Formal: compactor bit conservation at two lanes
+# Formal: compactor bit conservation at two lanes, and the skid buffer against
+# mutant 22 (reset value of delivered_q) by k-induction from reset
 # ------------------------------------------------------------------------------
-formal:
+SKID_MUTANT := $(BUILD)/formal/skid_mutant
+
+formal: formal-compactor formal-skid
+
+formal-compactor:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/compactor dv/formal/compactor/compactor.sby
+
+formal-skid:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 22 $(SKID_MUTANT)
+	sed 's/^module nrc_skid$$/module nrc_skid_mutant/' $(SKID_MUTANT)/rtl/seq/nrc_skid.sv \
+	    > $(BUILD)/formal/nrc_skid_mutant.sv
+	NRC_SKID_MUTANT=$(abspath $(BUILD)/formal/nrc_skid_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/skid_reset dv/formal/skid/skid_reset.sby
 
 # ------------------------------------------------------------------------------
 # Mutants: one-line faults from dv/mutants/mutants.tsv
