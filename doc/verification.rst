@@ -337,14 +337,28 @@ Mutants
 =======
 
 The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each row is
-one RTL line with a one-line fault, drawn once with ``shuf`` by
+one RTL line with a one-line fault, drawn with ``shuf`` by
 ``dv/scripts/mutants.py``, half on control lines and half on datapath lines,
-with its fault taken from a fixed operator list. ``make mutants`` applies each
-row to a copy of the tree, builds the row's bench and runs its test, and the
-mutant is killed when the test fails, its assertions fire or its watchdog
-expires. A build error or a wall-clock time-out is not a kill. The units whose
-own tests pass are listed in ``dv/mutants/enabled.txt``, and only their rows
-run.
+with its fault taken from a fixed operator list. A row holds the file, line,
+old and new text, and the bench, test and seed that should catch it.
+``make mutants`` applies each row to a copy of the tree, builds the row's
+bench and runs its test, and keeps the test output in ``m<id>.log`` in the
+build folder. A mutant is killed when the test fails, its assertions fire or
+its cycle watchdog expires. A build error or a wall-clock time-out is not a
+kill. The units whose own tests pass are listed in ``dv/mutants/enabled.txt``,
+and only their rows run.
+
+The table is committed before a run. When a file is split and a line moves
+unchanged, its row is pointed at the new file and line with the same old and
+new text. A row leaves the table only when it does not build or its line is
+gone, and later draws only add rows. ``mutants.py draw --only`` limits a draw
+to named folders or files when a unit joins. Rows 37 to 40 were drawn in the
+servo estimator, and rows 41 and 42 in the equalizer adaptation, which run
+``tb_top lms_converge``.
+
+A surviving row gets a new test or is proved equivalent, and at most two rows
+are waived, each with its reason in the table. A proved row carries
+``equivalent:`` in its note and is listed by ``make mutants`` but not run.
 
 The outcome of the last full run is given in the following table.
 
@@ -355,21 +369,32 @@ The outcome of the last full run is given in the following table.
    * - Outcome
      - Rows
    * - Killed
-     - 25
+     - 30, every one by a failing test or a firing assertion
    * - Waived
      - 2 (rows 2 and 35), each with its reason in the table
-   * - Survived, known issues
-     - 3 (rows 7, 22 and 32): row 7 reads an array out of range, which
-       Verilator wraps, row 22 changes a reset value that the first beat
-       after a reset always overwrites, and row 32 needs a sync miss ended by
-       a read-gate fall after the whole window
+   * - Proved equivalent
+     - 1 (row 22)
+   * - Survived
+     - 3 (rows 38, 40 and 41), analysed below
+   * - Not built or timed out
+     - 0
 
-Row 32 is now run with ``tb_top sync_miss_late_fall``, which kills it when
-run alone. Row 22 cannot be killed through the ports or
-registers. Whether a packet has delivered a beat shows only in the SOP of an
-overflow end beat, and the first beat after a reset always enters an empty
-buffer, so that value is written before any packet can overflow.
+Row 7 widens the select that forms the head index of the beat queue in the
+framer emitter. The queue still reads the right entry, because only the two
+low index bits address it, so the row is killed by the assertion that the
+head index stays below the queue depth. Rows 4 and 42 lie in the bookkeeping
+of assertions and are killed by the assertion they feed. Row 32 is killed by
+``tb_top sync_miss_late_fall``.
+
+Row 22 sets the reset value of ``delivered_q`` in the skid buffer, which no
+test can see at the ports. The flag is read only by a beat that finds the
+buffer dropping or full, and the first beat after a reset always finds it
+empty and writes the flag. ``make formal-skid`` proves that the original and
+mutated buffers give the same outputs from reset, with the mutant taken from
+the table. The miter closes by k-induction at depth 4, with every register
+other than ``delivered_q`` equal in the two copies, and ``delivered_q`` equal
+once a beat has been offered. The proof is unbounded and takes about a
+minute.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
 rewritten, and rows 31 to 36 were drawn in their place.
-
