@@ -30,8 +30,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal formal-compactor formal-skid mutants mutants-draw synth \
-        clean benches $(BENCHES) accept-ber
+.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt \
+        mutants mutants-draw synth clean benches $(BENCHES) accept-ber
 
 all: lint elab test
 
@@ -74,12 +74,13 @@ test: benches
 	    --build $(BUILD)/sim --jobs $(JOBS)
 
 # ------------------------------------------------------------------------------
-# Formal: compactor bit conservation at two lanes, and the skid buffer against
-# mutant 22 (reset value of delivered_q) by k-induction from reset
+# Formal: compactor bit conservation at two lanes, and the skid buffer and the
+# LMS update stage against mutants 22 and 41 by k-induction from reset
 # ------------------------------------------------------------------------------
-SKID_MUTANT := $(BUILD)/formal/skid_mutant
+SKID_MUTANT  := $(BUILD)/formal/skid_mutant
+ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
 
-formal: formal-compactor formal-skid
+formal: formal-compactor formal-skid formal-adapt
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -92,6 +93,14 @@ formal-skid:
 	    > $(BUILD)/formal/nrc_skid_mutant.sv
 	NRC_SKID_MUTANT=$(abspath $(BUILD)/formal/nrc_skid_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/skid_reset dv/formal/skid/skid_reset.sby
+
+formal-adapt:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 41 $(ADAPT_MUTANT)
+	sed 's/^module nrc_eq_adapt$$/module nrc_eq_adapt_mutant/' \
+	    $(ADAPT_MUTANT)/rtl/eq/nrc_eq_adapt.sv > $(BUILD)/formal/nrc_eq_adapt_mutant.sv
+	NRC_ADAPT_MUTANT=$(abspath $(BUILD)/formal/nrc_eq_adapt_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/eq_adapt dv/formal/eq_adapt/eq_adapt.sby
 
 # ------------------------------------------------------------------------------
 # Mutants: one-line faults from dv/mutants/mutants.tsv
