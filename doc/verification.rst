@@ -360,7 +360,8 @@ A surviving row gets a new test or is proved equivalent, and at most two rows
 are waived, each with its reason in the table. A proved row carries
 ``equivalent:`` in its note and is listed by ``make mutants`` but not run.
 
-The outcome of the last full run is given in the following table.
+The outcome of the last full run, with the proofs that followed it, is given
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -373,9 +374,9 @@ The outcome of the last full run is given in the following table.
    * - Waived
      - 2 (rows 2 and 35), each with its reason in the table
    * - Proved equivalent
-     - 1 (row 22)
-   * - Survived
-     - 3 (rows 38, 40 and 41), analysed below
+     - 2 (rows 22 and 41)
+   * - Survived, open
+     - 2 (rows 38 and 40)
    * - Not built or timed out
      - 0
 
@@ -395,6 +396,31 @@ the table. The miter closes by k-induction at depth 4, with every register
 other than ``delivered_q`` equal in the two copies, and ``delivered_q`` equal
 once a beat has been offered. The proof is unbounded and takes about a
 minute.
+
+Row 41 lets the sign-valid flag of the LMS update stage rise on every word
+with samples, in adaptation or not. Outside adaptation the error signs are
+zero, so the extra updates carry zero deltas, and the live taps span the
+whole 20-bit range, so subtracting zero never saturates a tap.
+``make formal-adapt`` proves on a miter of the two update stages, by
+k-induction at depth 1 from reset, that the deltas always agree and that an
+update present in the mutant alone has every delta zero. The identical
+slicers of the two copies are merged before the proof.
+
+Row 38 widens the select of the upper scale half in the servo output stage
+by two bits. After truncation the bit above the scale field lands in the
+sign position of ``scale_high``. Verilator reads that bit as zero, so no
+test run in Verilator can see the mutant, although the language defines it
+as unknown. The row stays open until the servo output stage has
+a four-state check or an assertion on that operand.
+
+Row 40 sets the reset value of ``gate_q`` in the servo estimator, the
+previous servo gate from which a wedge start is found. In ``nrc_top`` the
+gate reaches the estimator from the front-end word register, which resets
+to zero on the same reset, so ``gate_q`` is written low on the first edge
+before any start is judged. ``tb_servo`` could kill the row only with a
+servo gate high as the reset ends, which the top level never presents. The
+row stays open until a proof from reset covers the front end and the
+estimator together.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
 rewritten, and rows 31 to 36 were drawn in their place.
