@@ -33,6 +33,7 @@ class nrc_loop_test extends nrc_test_base;
     env.model.log_words = 1'b1;
     load_case(case_name);
     if (gains_name != "" && gains_name != "table") read_loop_gains(gains_name);
+    read_zone_overrides();
     env.source.channel.snr_db = snr_db;
     tolerance = 2;
     program_datapath();
@@ -102,7 +103,7 @@ class nrc_loop_test extends nrc_test_base;
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
-      for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
+      for (int i = 0; i < 8; i++) zone_table[z][GainColumn+i] = fields[i];
       if (count == 11) begin
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
@@ -111,6 +112,27 @@ class nrc_loop_test extends nrc_test_base;
     end
     $fclose(file);
     if (rows != Zones) fail_test($sformatf("%s: %0d zone rows, expected %0d", path, rows, Zones));
+  endfunction
+
+  // Window and delay fields of one zone from +zone_windows=z,WIN32,WIN_COUNT
+  // and +zone_delay=z,DELAY, for trials of the load fit
+  function void read_zone_overrides();
+    string text;
+    int    z;
+    int    win32;
+    int    count;
+    int    delay;
+    if ($value$plusargs("zone_windows=%s", text)) begin
+      if ($sscanf(text, "%d,%d,%d", z, win32, count) != 3 || z < 0 || z >= Zones)
+        fail_test($sformatf("+zone_windows=%s is not zone,WIN32,WIN_COUNT", text));
+      zone_table[z][0] = win32;
+      zone_table[z][1] = count;
+    end
+    if ($value$plusargs("zone_delay=%s", text)) begin
+      if ($sscanf(text, "%d,%d", z, delay) != 2 || z < 0 || z >= Zones || delay > 12)
+        fail_test($sformatf("+zone_delay=%s is not zone,DELAY", text));
+      zone_table[z][3] = delay;
+    end
   endfunction
 
   function real random_offset(real limit);
@@ -395,6 +417,81 @@ class nrc_loop_test extends nrc_test_base;
   endfunction
 
   // ===========================================================================
+  // Sector end
+  // ===========================================================================
+  // Random sector whose pad is written either as coded zeros (the usual
+  // writer) or, with +tone_pad, as coded ones. Coded zeros after the 1+D^2
+  // precoder leave an NRZ pattern with b(j) = b(j-2), which the EPR4 target
+  // maps to silence. Coded ones give the 2T tone. The channel draws a jitter
+  // value for every transition, so the noise of later sectors differs from a
+  // run with the usual pad.
+  function nrc_sector_writer sector_writer(int unsigned bits);
+    nrc_sector_writer writer;
+    bit               sector[$];
+    bit               data  [$];
+    if (!$test$plusargs("tone_pad")) return new_writer(bits);
+    writer              = new();
+    writer.sync_pattern = sync_pattern;
+    writer.sync_length  = sync_length;
+    writer.pad_bits     = 0;
+    writer.precoder     = postcoder;
+    repeat (bits) data.push_back(1'($urandom));
+    sector = data;
+    repeat (pad_bits) sector.push_back(1'b1);
+    writer.write(sector);
+    writer.data = data;
+    return writer;
+  endfunction
+
+  // Bit index of every written bit the NCO sampled while the gate was high,
+  // from the model's word log
+  function void written_index(nrc_sector_plan plan, output longint index[int]);
+    longint first_bit;
+    real    instants [$];
+    index.delete();
+    instants_of(plan.gate_rise, plan.gate_end, first_bit, instants);
+    foreach (instants[i]) begin
+      int written = int'($floor(written_cell(plan, instants[i]) + 0.5));
+      if (!index.exists(written)) index[written] = first_bit + i;
+    end
+  endfunction
+
+  // The last data bits and the pad of a sector, with their bit indices, the
+  // detector block that holds them, the end index and the EPR4 sample each
+  // written bit gives
+  function void trace_tail(nrc_sector_plan plan, nrc_packet packet, int bits);
+    longint index   [int];
+    int     start = plan.writer.data_start;
+    int     last = start + plan.data.size() - 1;
+    longint end_index = -1;
+    int     target  [4] = eq_case.target;
+
+    written_index(plan, index);
+    foreach (env.model.word_log[i]) begin
+      if (env.model.word_log[i].word == plan.gate_end) end_index = env.model.word_log[i].first_bit;
+    end
+    $display("TAIL mark at bit %0d, data bit 0 at bit %0d, last data bit %0d at bit %0d",
+             index.exists(plan.writer.sync_start) ? index[plan.writer.sync_start] : -1,
+             index.exists(start) ? index[start] : -1, plan.data.size() - 1,
+             index.exists(last) ? index[last] : -1);
+    $display("TAIL pad of %0d bits from written bit %0d, gate falls at word %0d, end index %0d",
+             plan.writer.nrz.size() - last - 1, last + 1, plan.gate_end, end_index);
+    for (int w = last - bits + 1; w <= last + 12 && w < plan.writer.nrz.size(); w++) begin
+      int     q = 0;
+      longint at = index.exists(w) ? index[w] : -1;
+      string  got = "-";
+      for (int t = 0; t < 4; t++) begin
+        if (w - t >= 0) q += target[t] * (plan.writer.nrz[w-t] ? 1 : -1);
+      end
+      if (w <= last && w - start < packet.data.size())
+        got = $sformatf("%0d", packet.data[w-start]);
+      $display("TAIL %s bit %0d index %0d block %0d window bit %0d coded %0d nrz %0d q %2d got %s",
+               w <= last ? "data" : "pad ", w - start, at, at >>> 5, (at & 31) + 16,
+               plan.writer.coded[w-plan.writer.sync_start], plan.writer.nrz[w], q, got);
+    end
+  endfunction
+
+  // ===========================================================================
   // Registers after a sector
   // ===========================================================================
   task check_with_model(int unsigned addr, string what);
@@ -430,7 +527,8 @@ class nrc_loop_test extends nrc_test_base;
   // start that kept the frequency or not as the flag says, and that no bit
   // slipped. Whether the load then kept it depends on FREQ_TOL. Returns the
   // load.
-  task run_sector(nrc_sector_plan plan, string what, output nrc_load_t load);
+  task run_sector(nrc_sector_plan plan, string what, output nrc_load_t load,
+                  input bit keep_log = 1'b0);
     nrc_load_t found           [$];
     bit        held;
     real       load_bit;
@@ -461,7 +559,7 @@ class nrc_loop_test extends nrc_test_base;
     if (held) report = {report, load.held ? ", held" : ", held start, measured"};
     $display("%s", report);
     check_loop_registers(what);
-    env.model.word_log.delete();
+    if (!keep_log) env.model.word_log.delete();
   endtask
 
 endclass
@@ -479,8 +577,10 @@ class nrc_test_uc1_random extends nrc_loop_test;
     nrc_packet packet;
     longint    bits = 0;
     longint    bit_errors = 0;
+    int        trace = -1;
 
     void'($value$plusargs("sectors=%d", sectors));
+    void'($value$plusargs("trace_sector=%d", trace));
     tolerate_errors = $test$plusargs("keep_going");
     snr_db = 26.0;
     setup_loops();
@@ -502,11 +602,13 @@ class nrc_test_uc1_random extends nrc_loop_test;
         offset = random_offset(0.004);
       end
       plan = loop_plan(ExpectGood, offset, random_offset(8.0));
-      plan.writer = new_writer(sector_bits);
+      plan.writer = sector_writer(sector_bits);
       what = $sformatf("sector %0d, zone %0d, %.3f %%", i, zone, 100.0 * offset);
       what = {what, $sformatf(", gate %.2f bits, %0d bits", plan.gate_offset, sector_bits)};
-      run_sector(plan, what, load);
+      if (i == trace) env.model.word_log.delete();
+      run_sector(plan, what, load, i == trace);
       packet = env.scoreboard.packets[$];
+      if (i == trace) trace_tail(plan, packet, 12);
       foreach (plan.data[k])
       bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
       bits += plan.data.size();
@@ -1059,17 +1161,23 @@ class nrc_test_acq_stats extends nrc_loop_test;
         loads++;
         if (!follows_written(plan, found[0], plan.gate_end, plan.writer.nrz.size(), worst, reason))
           failed = 1'b1;
-        if ($test$plusargs("acq_detail"))
+        if ($test$plusargs("acq_detail")) begin
+          int  first_window;
+          real residual;
+          fit_residual(found[0].windows, first_window, residual);
           $display(
-              "ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s",
+              "ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s window %0d off %.4f",
               z,
               snr,
               100.0 * plan.frequency_offset,
               plan.gate_offset,
               phase_error,
               100.0 * frequency_error,
-              failed ? "failed" : "good"
+              failed ? "failed" : "good",
+              first_window,
+              residual
           );
+        end
       end else begin
         failed = 1'b1;
       end
@@ -1090,23 +1198,53 @@ class nrc_test_acq_stats extends nrc_loop_test;
     $display("%s", line);
   endtask
 
+  // Index of the first window of the last fit, and how far its angle lies,
+  // in tone cycles, off the least-squares line through the other windows
+  function void fit_residual(int count, output int first_window, output real residual);
+    int  size = env.model.psi_history.size();
+    real sum_m = 0.0;
+    real sum_d = 0.0;
+    real sum_mm = 0.0;
+    real sum_md = 0.0;
+    real slope;
+    first_window = env.model.windows_done - count;
+    residual = 0.0;
+    if (count < 3 || size < count) return;
+    for (int m = 1; m < count; m++) begin
+      int  psi = env.model.psi_history[size-count+m] - env.model.psi_history[size-count];
+      real d = real'(nrc_sext(longint'(psi), 16)) / 65536.0;
+      sum_m += m;
+      sum_d += d;
+      sum_mm += m * m;
+      sum_md += m * d;
+    end
+    slope = ((count - 1) * sum_md - sum_m * sum_d) / ((count - 1) * sum_mm - sum_m * sum_m);
+    residual = -(sum_d - slope * sum_m) / (count - 1);
+  endfunction
+
   // Every condition is printed before the verdict. At the use-case SNR no
   // acquisition may fail.
   virtual task body();
     real low_snr = 20.0;
-    int zones[2] = '{0, Zones - 1};
-    int failed[2];
-    int ignored;
+    int  zones   [] = '{0, Zones - 1};
+    int  failed  [];
+    int  ignored;
+    int  only;
 
     void'($value$plusargs("acq_count=%d", count));
     void'($value$plusargs("low_snr=%f", low_snr));
+    if ($value$plusargs("acq_zone=%d", only)) zones = '{only};
+    failed = new[zones.size()];
     snr_db = 26.0;
     setup_loops();
     preset_on_read = 1'b1;
     sector_bits = 512;
     program_sync();
+    env.scoreboard.check_latency = $test$plusargs("check_latency");
     foreach (zones[i]) run_condition(zones[i], snr_db, failed[i]);
-    foreach (zones[i]) run_condition(zones[i], low_snr, ignored);
+    if (!$test$plusargs("skip_low_snr"))
+      foreach (zones[i]) run_condition(zones[i], low_snr, ignored);
+    if (env.scoreboard.check_latency) report_latency();
     foreach (zones[i]) begin
       if (failed[i] > 0)
         fail_test($sformatf(
