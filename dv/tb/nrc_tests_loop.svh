@@ -54,7 +54,8 @@ class nrc_loop_test extends nrc_test_base;
   // Zone settings from a file of lines "zone KP EP KI EI KP EP KI EI", the
   // acquisition then the tracking gains as loop_gains.py writes them, in
   // place of the gain columns of the zone table. Two more fields, WIN32 and
-  // WIN_COUNT, replace the zone's windows as well. The reset values of
+  // WIN_COUNT, replace the zone's windows as well, and a third one its
+  // DELAY. The reset values of
   // ZONE_ACQz and ZONE_TRKz are zero, so a test always programs its gains.
   function void read_loop_gains(string name);
     string path = {case_dir, "/", name};
@@ -66,7 +67,7 @@ class nrc_loop_test extends nrc_test_base;
         line, file
     ) != 0) begin
       int          z;
-      int unsigned fields[10];
+      int unsigned fields[11];
       int          count;
       if (line.len() == 0 || line[0] == "#") continue;
       count = field_count(line);
@@ -85,10 +86,10 @@ class nrc_loop_test extends nrc_test_base;
             fields[6],
             fields[7]
         ));
-      else if (count == 11)
+      else if (count == 11 || count == 12)
         void'($sscanf(
             line,
-            "%d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d",
             z,
             fields[0],
             fields[1],
@@ -99,14 +100,19 @@ class nrc_loop_test extends nrc_test_base;
             fields[6],
             fields[7],
             fields[8],
-            fields[9]
+            fields[9],
+            fields[10]
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
       for (int i = 0; i < 8; i++) zone_table[z][GainColumn+i] = fields[i];
-      if (count == 11) begin
+      if (count >= 11) begin
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
+      end
+      if (count == 12) begin
+        if (fields[10] > 12) fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
+        zone_table[z][3] = fields[10];
       end
       rows++;
     end
