@@ -157,9 +157,6 @@ class nrc_test_base;
   };
   // verilog_format: on
 
-  // first gain column of a zone_table row, acquisition KP
-  localparam int GainColumn = 4;
-
   nrc_env                env;
   nrc_eq_case            eq_case;
   int unsigned           seed;
@@ -314,8 +311,8 @@ class nrc_test_base;
   endfunction
 
   // Gains from a file of lines "zone KP EP KI EI KP EP KI EI", acquisition
-  // then tracking, in place of the gain columns of the table. KP and KI fill
-  // 8-bit fields and EP and EI 5-bit ones.
+  // then tracking, in place of the gain columns of the table (4 to 11). KP
+  // and KI fill 8-bit fields and EP and EI 5-bit ones.
   function void read_zone_gains(string path);
     int    file = $fopen(path, "r");
     int    rows = 0;
@@ -343,7 +340,7 @@ class nrc_test_base;
       if (gains[0] > 255 || gains[1] > 31 || gains[2] > 255 || gains[3] > 31 ||
           gains[4] > 255 || gains[5] > 31 || gains[6] > 255 || gains[7] > 31)
         fail_test($sformatf("%s: zone %0d gain beyond its field", path, z));
-      for (int i = 0; i < 8; i++) zone_table[z][GainColumn+i] = gains[i];
+      for (int i = 0; i < 8; i++) zone_table[z][4+i] = gains[i];
       rows++;
     end
     $fclose(file);

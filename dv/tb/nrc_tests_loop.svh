@@ -105,7 +105,7 @@ class nrc_loop_test extends nrc_test_base;
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
-      for (int i = 0; i < 8; i++) zone_table[z][GainColumn+i] = fields[i];
+      for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
       if (count >= 11) begin
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
@@ -433,8 +433,8 @@ class nrc_loop_test extends nrc_test_base;
   // run with the usual pad.
   function nrc_sector_writer sector_writer(int unsigned bits);
     nrc_sector_writer writer;
-    bit               sector[$];
-    bit               data  [$];
+    bit               sector [$];
+    bit               data   [$];
     if (!$test$plusargs("tone_pad")) return new_writer(bits);
     writer              = new();
     writer.sync_pattern = sync_pattern;
@@ -466,11 +466,11 @@ class nrc_loop_test extends nrc_test_base;
   // detector block that holds them, the end index and the EPR4 sample each
   // written bit gives
   function void trace_tail(nrc_sector_plan plan, nrc_packet packet, int bits);
-    longint index   [int];
+    longint index                               [int];
     int     start = plan.writer.data_start;
     int     last = start + plan.data.size() - 1;
     longint end_index = -1;
-    int     target  [4] = eq_case.target;
+    int     target                              [4] = eq_case.target;
 
     written_index(plan, index);
     foreach (env.model.word_log[i]) begin
@@ -478,8 +478,8 @@ class nrc_loop_test extends nrc_test_base;
     end
     $display("TAIL mark at bit %0d, data bit 0 at bit %0d, last data bit %0d at bit %0d",
              index.exists(plan.writer.sync_start) ? index[plan.writer.sync_start] : -1,
-             index.exists(start) ? index[start] : -1, plan.data.size() - 1,
-             index.exists(last) ? index[last] : -1);
+             index.exists(start) ? index[start] : -1, plan.data.size() - 1, index.exists(last
+             ) ? index[last] : -1);
     $display("TAIL pad of %0d bits from written bit %0d, gate falls at word %0d, end index %0d",
              plan.writer.nrz.size() - last - 1, last + 1, plan.gate_end, end_index);
     for (int w = last - bits + 1; w <= last + 12 && w < plan.writer.nrz.size(); w++) begin
@@ -489,8 +489,7 @@ class nrc_loop_test extends nrc_test_base;
       for (int t = 0; t < 4; t++) begin
         if (w - t >= 0) q += target[t] * (plan.writer.nrz[w-t] ? 1 : -1);
       end
-      if (w <= last && w - start < packet.data.size())
-        got = $sformatf("%0d", packet.data[w-start]);
+      if (w <= last && w - start < packet.data.size()) got = $sformatf("%0d", packet.data[w-start]);
       $display("TAIL %s bit %0d index %0d block %0d window bit %0d coded %0d nrz %0d q %2d got %s",
                w <= last ? "data" : "pad ", w - start, at, at >>> 5, (at & 31) + 16,
                plan.writer.coded[w-plan.writer.sync_start], plan.writer.nrz[w], q, got);
@@ -584,9 +583,13 @@ class nrc_test_uc1_random extends nrc_loop_test;
     longint    bits = 0;
     longint    bit_errors = 0;
     int        trace = -1;
+    real       tail_snr = 0.0;
+    int        tail_last = 0;
+    int        tail_other = 0;
 
     void'($value$plusargs("sectors=%d", sectors));
     void'($value$plusargs("trace_sector=%d", trace));
+    void'($value$plusargs("tail_snr=%f", tail_snr));
     tolerate_errors = $test$plusargs("keep_going");
     snr_db = 26.0;
     setup_loops();
@@ -609,16 +612,35 @@ class nrc_test_uc1_random extends nrc_loop_test;
       end
       plan = loop_plan(ExpectGood, offset, random_offset(8.0));
       plan.writer = sector_writer(sector_bits);
+
+      // noise raised over the last 64 data bits and the pad
+      if (tail_snr > 0.0) begin
+        plan.noise_bit = plan.writer.data_start + sector_bits - 64;
+        plan.noise_snr = tail_snr;
+      end
       what = $sformatf("sector %0d, zone %0d, %.3f %%", i, zone, 100.0 * offset);
       what = {what, $sformatf(", gate %.2f bits, %0d bits", plan.gate_offset, sector_bits)};
       if (i == trace) env.model.word_log.delete();
       run_sector(plan, what, load, i == trace);
       packet = env.scoreboard.packets[$];
       if (i == trace) trace_tail(plan, packet, 12);
-      foreach (plan.data[k])
-      bit_errors += k >= packet.data.size() || packet.data[k] != plan.data[k];
+      foreach (plan.data[k]) begin
+        bit wrong = k >= packet.data.size() || packet.data[k] != plan.data[k];
+        bit_errors += wrong;
+        if (k >= plan.data.size() - 2) tail_last += wrong;
+        else if (k >= plan.data.size() - 64) tail_other += wrong;
+      end
       bits += plan.data.size();
     end
+    if (tail_snr > 0.0)
+      $display(
+          "UC1_TAIL snr %.1f errors in the last 2 data bits %0d of %0d, in the 62 before %0d of %0d",
+          tail_snr,
+          tail_last,
+          2 * sectors,
+          tail_other,
+          62 * sectors
+      );
     $display("UC1 sectors %0d failed %0d snr %.1f data_bits %0d bit_errors %0d", sectors,
              sectors_failed, snr_db, bits, bit_errors);
     report_latency();
@@ -1173,16 +1195,8 @@ class nrc_test_acq_stats extends nrc_loop_test;
           fit_residual(found[0].windows, first_window, residual);
           $display(
               "ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s window %0d off %.4f",
-              z,
-              snr,
-              100.0 * plan.frequency_offset,
-              plan.gate_offset,
-              phase_error,
-              100.0 * frequency_error,
-              failed ? "failed" : "good",
-              first_window,
-              residual
-          );
+              z, snr, 100.0 * plan.frequency_offset, plan.gate_offset, phase_error,
+              100.0 * frequency_error, failed ? "failed" : "good", first_window, residual);
         end
       end else begin
         failed = 1'b1;
