@@ -1322,8 +1322,10 @@ to zero.
    * - ZONE_STEPz
      - ``floor(2^27 / (16 + z) + 0.5)``, the step of a 1.6 + 0.1z Gb/s zone
    * - ZONE_CFGz
-     - VGA 128, WIN32 0, WIN_COUNT 6, RES_COUNT 6, DELAY ``floor(11·z/15 +
-       0.5)``
+     - VGA 128, WIN32 0, RES_COUNT 6, WIN_COUNT and DELAY per zone (table
+       below)
+   * - ZONE_ACQz, ZONE_TRKz
+     - per zone (table below)
    * - FREQ_TOL
      - 4096
    * - EQ_CTRL
@@ -1338,6 +1340,101 @@ to zero.
      - 32
    * - LOCK_THRESH
      - 0xFFFFFF
+
+The per-zone reset values are given in the following table. The loop gains
+are those derived for the nine-slot loop with the EPR4 target at PW50/T 2.0
+and 26 dB, and the window counts and delays keep the load ahead of the sync
+mark within the 64-word latency bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 14 29 29
+
+   * - Zone
+     - WIN_COUNT
+     - DELAY
+     - ZONE_ACQz
+     - ZONE_TRKz
+   * - 0
+     - 10
+     - 5
+     - 0x00FF00FF
+     - 0x00FF00FF
+   * - 1
+     - 8
+     - 2
+     - 0x00FF00FB
+     - 0x00FF00FB
+   * - 2
+     - 8
+     - 4
+     - 0x00FF00FE
+     - 0x00FF00FE
+   * - 3
+     - 8
+     - 5
+     - 0x00FF00FB
+     - 0x00FF00FB
+   * - 4
+     - 8
+     - 6
+     - 0x00FF00FF
+     - 0x00FF00FF
+   * - 5
+     - 7
+     - 7
+     - 0x00FF00E7
+     - 0x00FF00E7
+   * - 6
+     - 7
+     - 7
+     - 0x00FF00CB
+     - 0x00FF00CB
+   * - 7
+     - 7
+     - 8
+     - 0x00FF00B7
+     - 0x01EA0192
+   * - 8
+     - 7
+     - 9
+     - 0x00FF00A5
+     - 0x009002DC
+   * - 9
+     - 7
+     - 9
+     - 0x00FF008E
+     - 0x00B302E3
+   * - 10
+     - 6
+     - 10
+     - 0x00FF01D2
+     - 0x0099028C
+   * - 11
+     - 6
+     - 10
+     - 0x00FF01E6
+     - 0x01C90299
+   * - 12
+     - 6
+     - 11
+     - 0x00FF01D2
+     - 0x018702A8
+   * - 13
+     - 6
+     - 11
+     - 0x00FF01BC
+     - 0x01BD03BC
+   * - 14
+     - 6
+     - 12
+     - 0x00FF01B3
+     - 0x01B403B3
+   * - 15
+     - 6
+     - 12
+     - 0x00DB0185
+     - 0x02DB0285
 
 A write to a register whose field a unit has latched (SECTOR_BITS,
 SPLIT_BITS, the sync settings, the zone at an attempt start, the servo

@@ -315,8 +315,8 @@ class nrc_model;
       regs[zone_addr(AddrZoneStep, z)]   = zone_step_reset(z);
       regs[zone_addr(AddrZoneCfg, z)]    = zone_cfg_reset(z);
       regs[zone_addr(AddrZoneTone, z)]   = 32'(16 + z) << 17;
-      regs[zone_addr(AddrZoneAcq, z)]    = 32'h0;
-      regs[zone_addr(AddrZoneTrk, z)]    = 32'h0;
+      regs[zone_addr(AddrZoneAcq, z)]    = zone_acq_reset(z);
+      regs[zone_addr(AddrZoneTrk, z)]    = zone_trk_reset(z);
       regs[zone_addr(AddrZoneThresh, z)] = 32'h0;
       regs[zone_addr(AddrZoneTarget, z)] = 32'h0;
     end
@@ -432,9 +432,21 @@ class nrc_model;
   endfunction
 
   // VGA 128, WIN_COUNT 6, RES_COUNT 6 and DELAY floor(11 z / 15 + 0.5)
+  // per-zone reset values of the specification's reset table
   static function logic [31:0] zone_cfg_reset(int z);
-    logic [31:0] delay = 32'((22 * z + 15) / 30);
-    return (delay << 24) | 32'h0006_6080;
+    int delay[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+    int windows[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+    return (32'(delay[z]) << 24) | (32'h6 << 16) | (32'(windows[z]) << 12) | 32'h0000_0080;
+  endfunction
+
+  static function logic [31:0] zone_acq_reset(int z);
+    logic [31:0] gains[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
+    return gains[z];
+  endfunction
+
+  static function logic [31:0] zone_trk_reset(int z);
+    logic [31:0] gains[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+    return gains[z];
   endfunction
 
   static function int unsigned zone_addr(int unsigned first, int z);

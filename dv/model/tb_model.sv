@@ -710,20 +710,25 @@ module tb_model;
     end
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
+      // per-zone reset table of the specification
+      int          delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+      int          windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      logic [31:0] acq_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
+      logic [31:0] trk_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
       addr.push_back(block + 'h4);
-      reset.push_back((32'(longint'($floor(11.0 * z / 15.0 + 0.5))) << 24) | 32'h0006_6080);
+      reset.push_back((32'(delay_reset[z]) << 24) | (32'(windows_reset[z]) << 12) | 32'h0006_0080);
       mask.push_back(32'h0F0F_F1FF);
       addr.push_back(block + 'h8);
       reset.push_back(32'(longint'($floor(4194304.0 * (16 + z) / 32.0 + 0.5))));
       mask.push_back(32'hFF_FFFF);
       addr.push_back(block + 'hC);
-      reset.push_back(0);
+      reset.push_back(acq_reset[z]);
       mask.push_back(32'h1FFF_1FFF);
       addr.push_back(block + 'h10);
-      reset.push_back(0);
+      reset.push_back(trk_reset[z]);
       mask.push_back(32'h1FFF_1FFF);
       addr.push_back(block + 'h14);
       reset.push_back(0);

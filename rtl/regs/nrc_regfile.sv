@@ -174,9 +174,44 @@ module nrc_regfile
     return StepWidth'(((1 << 28) + 16 + zone) / (32 + 2 * zone));
   endfunction
 
-  // Delay line words, floor(11 z / 15 + 0.5) in integers
-  function automatic logic [DelayWidth-1:0] zone_delay_reset(int unsigned zone);
-    return DelayWidth'((22 * zone + 15) / 30);
+  // Per-zone defaults: window counts and delays that keep the load ahead of
+  // the sync mark within the latency bound, and loop gains in register layout
+  // (KP, EP, KI, EI from bit 0)
+  localparam logic [WinCountWidth-1:0] ZoneWinCountReset [Zones] = '{
+      4'd10, 4'd8, 4'd8, 4'd8,
+      4'd8, 4'd7, 4'd7, 4'd7,
+      4'd7, 4'd7, 4'd6, 4'd6,
+      4'd6, 4'd6, 4'd6, 4'd6
+  };
+
+  localparam logic [DelayWidth-1:0] ZoneDelayReset [Zones] = '{
+      4'd5, 4'd2, 4'd4, 4'd5,
+      4'd6, 4'd7, 4'd7, 4'd8,
+      4'd9, 4'd9, 4'd10, 4'd10,
+      4'd11, 4'd11, 4'd12, 4'd12
+  };
+
+  localparam logic [31:0] ZoneAcqGainReset [Zones] = '{
+      32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB,
+      32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7,
+      32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6,
+      32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185
+  };
+
+  localparam logic [31:0] ZoneTrkGainReset [Zones] = '{
+      32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB,
+      32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192,
+      32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299,
+      32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285
+  };
+
+  function automatic loop_gain_t gain_from_word(logic [31:0] word);
+    loop_gain_t gain;
+    gain.prop.mant  = word[7:0];
+    gain.prop.exp   = word[12:8];
+    gain.integ.mant = word[23:16];
+    gain.integ.exp  = word[28:24];
+    return gain;
   endfunction
 
   // A quarter of the zone's bit rate, 2^22 (16 + z) / 32, needs no rounding
@@ -184,10 +219,12 @@ module nrc_regfile
     zone_t entry = '0;
     entry.step      = zone_step_reset(zone);
     entry.vga       = 8'd128;
-    entry.win_count = WinCountWidth'(6);
+    entry.win_count = ZoneWinCountReset[zone];
     entry.res_count = WinCountWidth'(6);
-    entry.delay     = zone_delay_reset(zone);
+    entry.delay     = ZoneDelayReset[zone];
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
+    entry.acq_gain  = gain_from_word(ZoneAcqGainReset[zone]);
+    entry.trk_gain  = gain_from_word(ZoneTrkGainReset[zone]);
     return entry;
   endfunction
 
