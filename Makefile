@@ -111,10 +111,15 @@ accept-ber-z%:
 	grep -q "TEST PASSED ber_point" $(BER_LOG)
 
 # ------------------------------------------------------------------------------
-# Synthesis and static timing on ASAP7, whole design (outside CI)
+# Synthesis and static timing on ASAP7 (outside CI)
 # ------------------------------------------------------------------------------
+# The whole design by default. One unit is synthesized with its own lists, for
+# example SYNTH_TOP=nrc_framer SYNTH_F="rtl/common/common.f rtl/seq/seq.f".
+SYNTH_TOP ?= nrc_top
+SYNTH_F   ?= $(TOP_F)
+
 synth:
-	bash syn/synth.sh
+	bash syn/synth.sh $(SYNTH_TOP) $(SYNTH_F)
 
 clean:
 	rm -rf $(BUILD)

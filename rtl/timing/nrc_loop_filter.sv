@@ -78,31 +78,38 @@ module nrc_loop_filter
   // ===========================================================================
   // Frequency integrator (e9)
   // ===========================================================================
-  // A load lands only on a word whose own term is zero, so one adder serves
-  // both. A clear wins over a term landing in the same cycle, and a clear with
-  // a load sets the integrator to the load value.
+  // The integrator add and its saturation use registers only. The clear and
+  // the load come late from the acquisition unit, so they pick among finished
+  // values. A load replaces the integrator and never saturates, and it always
+  // comes with a clear.
   logic signed [FreqWidth-1:0] freq_q;
-  logic signed [FreqWidth-1:0] addend;
   logic signed [  FreqWidth:0] freq_sum;
   logic                        freq_over;
   logic                        freq_under;
+  logic signed [FreqWidth-1:0] freq_next;
   logic signed [FreqWidth-1:0] freq_d;
 
-  logic signed [FreqWidth-1:0] freq_base;
-
-  assign freq_base  = freq_clear_i ? '0 : freq_q;
-  assign addend     = freq_add_valid_i ? freq_add_i : (freq_clear_i ? '0 : FreqWidth'(integ_q));
-  assign freq_sum   = (FreqWidth + 1)'(freq_base) + (FreqWidth + 1)'(addend);
+  assign freq_sum   = (FreqWidth + 1)'(freq_q) + (FreqWidth + 1)'(integ_q);
   assign freq_over  = freq_sum > (FreqWidth + 1)'(FreqMax);
   assign freq_under = freq_sum < (FreqWidth + 1)'(FreqMin);
 
   always_comb begin
     if (freq_over) begin
-      freq_d = FreqMax;
+      freq_next = FreqMax;
     end else if (freq_under) begin
-      freq_d = FreqMin;
+      freq_next = FreqMin;
     end else begin
-      freq_d = FreqWidth'(freq_sum);
+      freq_next = FreqWidth'(freq_sum);
+    end
+  end
+
+  always_comb begin
+    if (freq_add_valid_i) begin
+      freq_d = freq_add_i;
+    end else if (freq_clear_i) begin
+      freq_d = '0;
+    end else begin
+      freq_d = freq_next;
     end
   end
 
@@ -119,67 +126,106 @@ module nrc_loop_filter
   // ===========================================================================
   // Step (e9)
   // ===========================================================================
-  // The step is built from the integrator and its addend directly rather
-  // than from freq_d, so the 32-bit add and the step add run side by side.
-  // Splitting the shift needs the carry out of the low byte. Saturation and
-  // clear have their own sums, and every candidate is clamped before the
-  // overflow of the integrator add picks one.
-  function automatic logic [StepWidth-1:0] clamp_step(raw_step_t raw);
-    if (raw < raw_step_t'($signed({1'b0, StepMin}))) begin
-      return StepMin;
-    end else if (raw > raw_step_t'($signed({1'b0, StepMax}))) begin
-      return StepMax;
-    end
-    return StepWidth'(raw);
+  // The step is clamp(B + prop + (F >>> 8)) with the new F. Everything but
+  // the base step is summed ahead as a term, in three copies offset by the
+  // clamp limits, so that after the late base step and selects only one add
+  // remains. The sign of each offset sum decides the clamp. The high part of
+  // an unsaturated F is built from both operands and the carry out of their
+  // low byte, so the term does not wait for the integrator add.
+  typedef struct packed {
+    raw_step_t sum;
+    raw_step_t to_min;
+    raw_step_t past_max;
+  } step_term_t;
+
+  localparam raw_step_t MinOffset = -raw_step_t'($signed({1'b0, StepMin}));
+  localparam raw_step_t MaxOffset = -raw_step_t'($signed({1'b0, StepMax})) - raw_step_t'(1);
+  localparam raw_step_t HighMax = raw_step_t'(FreqMax >>> FreqShift);
+  localparam raw_step_t HighMin = raw_step_t'(FreqMin >>> FreqShift);
+
+  function automatic step_term_t step_term(raw_step_t first, raw_step_t second, raw_step_t third,
+                                           logic carry);
+    step_term.sum      = first + second + third + raw_step_t'(carry);
+    step_term.to_min   = MinOffset + first + second + third + raw_step_t'(carry);
+    step_term.past_max = MaxOffset + first + second + third + raw_step_t'(carry);
   endfunction
 
-  logic      [  FreqShift:0] low_sum;
-  raw_step_t                 base_only;
-  raw_step_t                 base_prop;
-  raw_step_t                 freq_part;
-  raw_step_t                 raw_sum;
-  logic      [StepWidth-1:0] step_sum;
-  logic      [StepWidth-1:0] step_over;
-  logic      [StepWidth-1:0] step_under;
-  logic      [StepWidth-1:0] step_d;
-  logic      [StepWidth-1:0] step_q;
+  function automatic logic [StepWidth-1:0] clamp_base(logic [StepWidth-1:0] base, step_term_t term);
+    raw_step_t                 base_raw;
+    logic      [StepWidth-1:0] sum;
+    raw_step_t                 to_min;
+    raw_step_t                 past_max;
+    base_raw = raw_step_t'($signed({1'b0, base}));
+    sum      = base + StepWidth'(term.sum);
+    to_min   = base_raw + term.to_min;
+    past_max = base_raw + term.past_max;
+    if (to_min < 0) begin
+      return StepMin;
+    end else if (past_max >= 0) begin
+      return StepMax;
+    end
+    return sum;
+  endfunction
 
-  assign low_sum = {1'b0, freq_base[FreqShift-1:0]} + {1'b0, addend[FreqShift-1:0]};
-  assign base_only = raw_step_t'($signed({1'b0, base_step_i}));
-  assign base_prop = base_only + raw_step_t'(prop_q);
-  assign freq_part = raw_step_t'(freq_base >>> FreqShift) + raw_step_t'(addend >>> FreqShift) +
-      raw_step_t'($signed(
-      {1'b0, low_sum[FreqShift]}
-  ));
-  assign raw_sum = base_prop + freq_part;
+  logic        [  FreqShift:0] low_sum;
+  logic signed [FreqWidth-1:0] integ_wide;
+  raw_step_t                   prop_term;
+  raw_step_t                   held_high;
+  raw_step_t                   integ_high;
+  raw_step_t                   load_high;
+  step_term_t                  step_term_next;
+  step_term_t                  step_term_load;
+  step_term_t                  flywheel_term_next;
+  step_term_t                  flywheel_term_load;
+  step_term_t                  step_term_used;
+  step_term_t                  flywheel_term_used;
+  logic        [StepWidth-1:0] step_d;
+  logic        [StepWidth-1:0] step_q;
 
-  assign step_sum = clamp_step(raw_sum);
-  assign step_over = clamp_step(base_prop + raw_step_t'(FreqMax >>> FreqShift));
-  assign step_under = clamp_step(base_prop + raw_step_t'(FreqMin >>> FreqShift));
+  assign integ_wide = FreqWidth'(integ_q);
+  assign low_sum    = {1'b0, freq_q[FreqShift-1:0]} + {1'b0, integ_q[FreqShift-1:0]};
+  assign prop_term  = raw_step_t'(prop_q);
+  assign held_high  = raw_step_t'(freq_q >>> FreqShift);
+  assign integ_high = raw_step_t'(integ_wide >>> FreqShift);
+  assign load_high  = raw_step_t'(freq_add_i >>> FreqShift);
+
   always_comb begin
     if (freq_over) begin
-      step_d = step_over;
+      step_term_next     = step_term(prop_term, HighMax, '0, 1'b0);
+      flywheel_term_next = step_term(HighMax, '0, '0, 1'b0);
     end else if (freq_under) begin
-      step_d = step_under;
+      step_term_next     = step_term(prop_term, HighMin, '0, 1'b0);
+      flywheel_term_next = step_term(HighMin, '0, '0, 1'b0);
     end else begin
-      step_d = step_sum;
+      step_term_next     = step_term(prop_term, held_high, integ_high, low_sum[FreqShift]);
+      flywheel_term_next = step_term(held_high, integ_high, '0, low_sum[FreqShift]);
     end
   end
+
+  assign step_term_load     = step_term(prop_term, load_high, '0, 1'b0);
+  assign flywheel_term_load = step_term(load_high, '0, '0, 1'b0);
+
+  always_comb begin
+    if (freq_add_valid_i) begin
+      step_term_used     = step_term_load;
+      flywheel_term_used = flywheel_term_load;
+    end else if (freq_clear_i) begin
+      step_term_used     = step_term(prop_term, '0, '0, 1'b0);
+      flywheel_term_used = step_term('0, '0, '0, 1'b0);
+    end else begin
+      step_term_used     = step_term_next;
+      flywheel_term_used = flywheel_term_next;
+    end
+  end
+
+  assign step_d = clamp_base(base_step_i, step_term_used);
 
   // A word outside a read flywheels without the proportional term, so the
   // NCO picks this step by the sideband of the word it is processing.
   logic [StepWidth-1:0] flywheel_d;
   logic [StepWidth-1:0] flywheel_q;
 
-  always_comb begin
-    if (freq_over) begin
-      flywheel_d = clamp_step(base_only + raw_step_t'(FreqMax >>> FreqShift));
-    end else if (freq_under) begin
-      flywheel_d = clamp_step(base_only + raw_step_t'(FreqMin >>> FreqShift));
-    end else begin
-      flywheel_d = clamp_step(base_only + freq_part);
-    end
-  end
+  assign flywheel_d = clamp_base(base_step_i, flywheel_term_used);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,16 +243,28 @@ module nrc_loop_filter
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic signed [StepWidth-1:0] freq_high;
+  function automatic logic [StepWidth-1:0] clamp_step(raw_step_t raw);
+    if (raw < raw_step_t'($signed({1'b0, StepMin}))) begin
+      return StepMin;
+    end else if (raw > raw_step_t'($signed({1'b0, StepMax}))) begin
+      return StepMax;
+    end
+    return StepWidth'(raw);
+  endfunction
 
-  assign freq_high = StepWidth'(freq_d >>> FreqShift);
+  raw_step_t freq_high;
+  raw_step_t base_only;
+
+  assign freq_high = raw_step_t'(freq_d >>> FreqShift);
+  assign base_only = raw_step_t'($signed({1'b0, base_step_i}));
 
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
   `NRC_ASSERT(FlywheelInRange_A, flywheel_q >= StepMin && flywheel_q <= StepMax)
   `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_q == '0) |-> (flywheel_d == step_d))
-  `NRC_ASSERT(SplitStepMatchesSum_A,
-              freq_over || freq_under || raw_sum == base_prop + raw_step_t'(freq_high))
+  `NRC_ASSERT(SplitStepMatchesSum_A, step_d == clamp_step(base_only + prop_term + freq_high))
+  `NRC_ASSERT(SplitFlywheelMatchesSum_A, flywheel_d == clamp_step(base_only + freq_high))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
   `NRC_ASSUME(LoadOnQuietWord_M, !freq_add_valid_i || integ_q == '0)
+  `NRC_ASSUME(LoadWithClear_M, !freq_add_valid_i || freq_clear_i)
 
 endmodule
