@@ -89,35 +89,49 @@ module nrc_nco
   // ===========================================================================
   // The loop step can change on every word, so the multiples are formed in
   // the word's own cycle. Each is a constant multiple, which synthesis builds
-  // as a carry-save sum with the phase.
+  // as a carry-save sum with the phase. The load comes late from the
+  // acquisition unit, so the positions of a load word are formed beside those
+  // of a running word and the load only picks one set.
   logic        [StepWidth-1:0] phase_q;
   logic        [StepWidth-1:0] step_q;
 
   logic                        load;
   logic                        in_read;
-  logic        [StepWidth-1:0] phase_used;
+  logic        [StepWidth-1:0] step_run;
   logic        [StepWidth-1:0] step_used;
-  multiples_t                  multiples_used;
+  multiples_t                  multiples_run;
+  multiples_t                  multiples_load;
+  pos_t        [      Lanes:0] pos_run;
+  pos_t        [      Lanes:0] pos_load;
   pos_t        [      Lanes:0] pos;
+  logic        [      Lanes:0] below_run;
+  logic        [      Lanes:0] below_load;
   logic        [      Lanes:0] below;
   lane_count_t                 count;
 
   assign load = running_q && load_i;
-  assign phase_used = load ? load_phase_i : phase_q;
   assign in_read = sb_i.read_gate && !sb_i.servo_gate;
-  assign step_used = load ? load_step_q : hold_i ? step_q : (in_read ? step_i : flywheel_step_i);
-  assign multiples_used = step_multiples(step_used);
+  assign step_run = hold_i ? step_q : (in_read ? step_i : flywheel_step_i);
+  assign step_used = load ? load_step_q : step_run;
+  assign multiples_run = step_multiples(step_run);
+  assign multiples_load = step_multiples(load_step_q);
 
   always_comb begin
-    pos[0] = pos_t'(phase_used);
+    pos_run[0]  = pos_t'(phase_q);
+    pos_load[0] = pos_t'(load_phase_i);
     for (int k = 1; k <= Lanes; k++) begin
-      pos[k] = pos_t'(phase_used) + multiples_used[k];
+      pos_run[k]  = pos_t'(phase_q) + multiples_run[k];
+      pos_load[k] = pos_t'(load_phase_i) + multiples_load[k];
     end
 
     for (int k = 0; k <= Lanes; k++) begin
-      below[k] = pos[k] < WordSpan;
+      below_run[k]  = pos_run[k] < WordSpan;
+      below_load[k] = pos_load[k] < WordSpan;
     end
   end
+
+  assign pos   = load ? pos_load : pos_run;
+  assign below = load ? below_load : below_run;
 
   // bits in this word
   always_comb begin
