@@ -494,3 +494,112 @@ error between 0.10 and 0.14 bit, because the loop cannot act for nine words,
 and no gains with a usable margin bring it much below 0.1 bit. A PR4 read at
 26 dB makes bit errors from a static phase error of 0.05 bit, so the preamble
 load must leave well under 0.1 % of frequency error.
+
+Synthesis
+=========
+
+The design is synthesized for the ASAP7 library with the OpenROAD flow and
+timed at its slow corner (WC) with ``clk_i`` at 2.5 ns. A unit can be
+synthesized on its own by naming its top module and file lists, and the
+reports are written under ``build/synth/reports``:
+
+.. code-block:: text
+
+   make synth
+   make synth SYNTH_TOP=nrc_framer SYNTH_F="rtl/common/common.f rtl/seq/seq.f"
+
+A unit run applies the budgets of the top-level ports to the unit's own
+ports, so every input arrives 1.0 ns after the clock edge and every output
+is required 1.0 ns before the next one. Most unit inputs are flop outputs of
+the neighbouring unit, and a path from such an input that fails only in the
+unit run is judged in the whole-design run.
+
+Unit results
+------------
+
+The results of the unit runs are given in the following table. The slack is
+the worst setup slack at the WC corner over all paths, before and after the
+changes of the next section, and the cell counts are those after them. The
+register-to-register slack leaves the port budgets out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 30 9 9 10 10 15
+
+   * - SYNTH_TOP
+     - SYNTH_F
+     - Cells
+     - Registers
+     - Slack before (ps)
+     - Slack after (ps)
+     - Register to register (ps)
+   * - ``nrc_framer``
+     - ``rtl/common/common.f rtl/seq/seq.f``
+     - 58,649
+     - 5,684
+     - +229.2
+     - +229.2
+     - +962.9
+   * - ``nrc_timing_loop``
+     - ``rtl/common/common.f rtl/timing/timing.f``
+     - 33,499
+     - 1,207
+     - −42.9
+     - −24.3
+     - +875.0
+   * - ``nrc_nco``
+     - ``rtl/common/common.f rtl/timing/timing.f``
+     - 5,787
+     - 176
+     - +192.0
+     - +292.7
+     - +1,243.0
+   * - ``nrc_servo``
+     - ``rtl/common/common.f rtl/servo/servo.f``
+     - 42,183
+     - 2,298
+     - +363.6
+     - +363.6
+     - +363.6
+   * - ``nrc_interp``
+     - ``rtl/common/common.f rtl/interp/interp.f``
+     - 24,825
+     - 722
+     - +275.7
+     - +275.7
+     - +1,220.7
+
+Changed paths
+-------------
+
+The clear, the load and the base step of the loop filter are decoded from
+the state of the acquisition unit in the same cycle, so they reach the e9
+stage late. They used to enter the 32-bit integrator add, whose saturation
+then chose the step, and the path from ``freq_add_valid_i`` to the flywheel
+step took 1.50 ns after the input. The integrator add and its saturation now
+use registers only. The terms added to the base step (the proportional term
+and the high part of the new integrator, each also offset by the two clamp
+limits) are summed ahead for the running, cleared and loaded cases. After
+the late selects only the add with the base step and the sign tests of the
+clamp remain, and the path from ``freq_add_valid_i`` takes 1.14 ns and the
+one from ``base_step_i`` 0.93 ns. The step, the flywheel step and the
+integrator keep their values bit for bit, and the nine-slot loop delay is
+unchanged. A load sets the integrator to the load value without adding the
+old one, which gives the same result because a load always comes with a
+clear (``LoadWithClear_M``).
+
+The NCO load and its phase come from the same decode. The positions of a
+load word, from the load phase and the multiples of the registered load
+step, are now formed beside those of a running word, so the load only picks
+one set of positions and comparisons. The path from ``load_i`` takes
+0.63 ns instead of 1.24 ns, and the NCO grows from 3,969 to 5,787 cells.
+
+Paths left open
+---------------
+
+The ten failing endpoints of the ``nrc_timing_loop`` run run from ``eq_i``
+through the slicer decisions to the phase terms of e6 (−24.3 ps). ``eq_i``
+is the output register of the equalizer, and the path takes 1.49 ns from it,
+so it fails only against the input budget of the unit run. No other path of
+these units fails in its unit run, and no path needed a change to a timing
+of the specification.
