@@ -568,6 +568,13 @@ register-to-register slack leaves the port budgets out.
      - +275.7
      - +275.7
      - +1,220.7
+   * - ``nrc_frontend``
+     - ``rtl/common/common.f rtl/frontend/frontend.f``
+     - 1,291
+     - 160
+     - +614.1
+     - +614.1
+     - +1,469.0
 
 Changed paths
 -------------
