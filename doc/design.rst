@@ -575,6 +575,19 @@ register-to-register slack leaves the port budgets out.
      - +614.1
      - +614.1
      - +1,469.0
+   * - ``nrc_equalizer``
+     - ``rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f``
+     - 91,493
+     - 2,246
+     - +92.3
+     - +92.3
+     - +983.4
+
+A whole-design run (``make synth``) of the design before these changes has
+no failing setup or hold endpoint. Its worst setup slack is +211.1 ps, in
+the servo CORDIC stages, and the paths that end in the framer and in the NCO
+keep +239.4 ps and +211.3 ps. The worst NCO path starts in the acquisition
+unit and reaches the bit count through the load.
 
 Changed paths
 -------------
