@@ -238,8 +238,25 @@ class nrc_test_base;
     return int'($floor(real'(1 << 27) / real'(16 + z) + 0.5));
   endfunction
 
+  // per-zone reset table of the specification
   static function int unsigned reset_delay(int z);
-    return int'($floor(11.0 * real'(z) / 15.0 + 0.5));
+    int unsigned delays[Zones] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+    return delays[z];
+  endfunction
+
+  static function int unsigned reset_win_count(int z);
+    int unsigned counts[Zones] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+    return counts[z];
+  endfunction
+
+  static function logic [31:0] reset_acq_gains(int z);
+    logic [31:0] gains[Zones] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
+    return gains[z];
+  endfunction
+
+  static function logic [31:0] reset_trk_gains(int z);
+    logic [31:0] gains[Zones] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+    return gains[z];
   endfunction
 
   static function int unsigned reset_tone(int z);
