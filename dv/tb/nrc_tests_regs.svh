@@ -396,18 +396,18 @@ class nrc_test_regs_irq extends nrc_servo_test;
     foreach (reads[i]) begin
       nrc_timed_access_t access = reads[i];
       int                r = i % 3;
-      int unsigned       before = base[r];
+      int unsigned       by_setup = base[r];
       int unsigned       by_end = base[r];
       string             what = $sformatf("read %0d of 0x%03x", i, access.addr);
       if (access.err) fail_test({what, ": PSLVERR"});
       for (int k = first_end; k < end_edges.size(); k++) begin
         if (causes[r] >= 0 && end_causes[k] != causes[r]) continue;
-        if (end_edges[k] < access.setup_edge) before++;
+        if (end_edges[k] < access.setup_edge) by_setup++;
         if (end_edges[k] <= access.end_edge) by_end++;
       end
-      if (access.data < before || access.data > by_end + BufferPlaces)
+      if (access.data < by_setup || access.data > by_end + BufferPlaces)
         fail_test($sformatf("%s: %0d, with %0d counted before its setup and %0d by its end", what,
-                            access.data, before, by_end));
+                            access.data, by_setup, by_end));
       if (access.data < previous[r])
         fail_test($sformatf("%s: %0d after %0d", what, access.data, previous[r]));
       previous[r] = access.data;
