@@ -195,6 +195,8 @@ module nrc_top
   logic                           freq_clear;
   logic                           freq_add_valid;
   logic signed [   FreqWidth-1:0] freq_add;
+  loop_gain_t                     acq_gain;
+  loop_gain_t                     trk_gain;
   logic                           lock_valid;
   logic        [LockDetWidth-1:0] lock_err;
   acq_state_e                     acq_state;
@@ -211,6 +213,7 @@ module nrc_top
   logic                           event_empty;
   logic                           attempt;
   logic                           load_held;
+  tap_t        [        Taps-1:0] eq_tap;
 
   nrc_acq u_acq (
       .clk_i           (clk_i),
@@ -222,6 +225,7 @@ module nrc_top
       .bit_count_i     (nco_bit_count),
       .delay_i         (delay),
       .cfg_i           (cfg),
+      .taps_i          (eq_tap),
       .start_o         (acq_start),
       .tag_o           (acq_tag),
       .event_pop_i     (event_pop),
@@ -236,6 +240,8 @@ module nrc_top
       .freq_clear_o    (freq_clear),
       .freq_add_valid_o(freq_add_valid),
       .freq_add_o      (freq_add),
+      .acq_gain_o      (acq_gain),
+      .trk_gain_o      (trk_gain),
       .vga_load_o      (vga_load),
       .tone_err_valid_o(tone_gain_valid),
       .tone_err_o      (tone_gain_err),
@@ -270,11 +276,10 @@ module nrc_top
   // ===========================================================================
   // Interpolator, equalizer, compactor
   // ===========================================================================
-  ip_word_t               ip_word;
-  eq_word_t               eq_word;
-  tap_t        [Taps-1:0] eq_tap;
-  logic                   dense_valid;
-  dense_word_t            dense_word;
+  ip_word_t    ip_word;
+  eq_word_t    eq_word;
+  logic        dense_valid;
+  dense_word_t dense_word;
 
   nrc_interp u_interp (
       .clk_i (clk_i),
@@ -304,8 +309,8 @@ module nrc_top
       .rst_ni          (core_rst_n),
       .eq_i            (eq_word),
       .target_i        (cfg.target),
-      .acq_gain_i      (cfg.zone_acq_gain),
-      .trk_gain_i      (cfg.zone_trk_gain),
+      .acq_gain_i      (acq_gain),
+      .trk_gain_i      (trk_gain),
       .agc_gain_i      (cfg.agc_gain),
       .agc_en_i        (cfg.agc_en),
       .base_step_i     (base_step),

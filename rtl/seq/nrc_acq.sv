@@ -19,6 +19,7 @@ module nrc_acq
     input  bit_index_t                     bit_count_i,
     input  logic        [  DelayWidth-1:0] delay_i,
     input  cfg_t                           cfg_i,
+    input  tap_t        [        Taps-1:0] taps_i,
     // start and tag of the captured word
     output logic                           start_o,
     output word_tag_t                      tag_o,
@@ -37,6 +38,8 @@ module nrc_acq
     output logic                           freq_clear_o,
     output logic                           freq_add_valid_o,
     output logic signed [   FreqWidth-1:0] freq_add_o,
+    output loop_gain_t                     acq_gain_o,
+    output loop_gain_t                     trk_gain_o,
     // gain
     output logic                           vga_load_o,
     output logic                           tone_err_valid_o,
@@ -73,6 +76,7 @@ module nrc_acq
       .xd_word_i       (xd_word_i),
       .cfg_i           (cfg_i),
       .room_i          (room),
+      .taps_i          (taps_i),
       .delay_i         (delay_i),
       .slot_start_i    (slot_start),
       .slot_attempt_i  (slot_tag_i.attempt),
@@ -123,6 +127,8 @@ module nrc_acq
       .freq_clear_o    (freq_clear_o),
       .freq_add_valid_o(freq_add_valid_o),
       .freq_add_o      (freq_add_o),
+      .acq_gain_o      (acq_gain_o),
+      .trk_gain_o      (trk_gain_o),
       .lock_valid_i    (lock_valid_i),
       .lock_err_i      (lock_err_i),
       .start_o         (slot_start),

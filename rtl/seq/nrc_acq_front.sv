@@ -20,6 +20,8 @@ module nrc_acq_front
     /* verilator lint_on UNUSEDSIGNAL */
     // room for a whole attempt in the event queue
     input  logic                             room_i,
+    // live equalizer taps
+    input  tap_t        [          Taps-1:0] taps_i,
     // delay in use and the slot side taking a start
     input  logic        [    DelayWidth-1:0] delay_i,
     input  logic                             slot_start_i,
@@ -148,13 +150,15 @@ module nrc_acq_front
   logic         [      RunWidth-1:0] run_q;
   logic         [        Epochs-1:0] detected_q;
   logic         [ WinCountWidth-1:0] win_count_q;
+  logic         [      MagWidth-1:0] pre_thresh_q;
+  logic         [      MagWidth-1:0] tone_target_q;
   logic                              window_live;
   logic                              hit;
   logic                              detect;
   logic                              timeout;
 
   assign window_live = window_valid && (window_tag.epoch == epoch_q);
-  assign hit = window_mag >= cfg_i.zone_pre_thresh;
+  assign hit = window_mag >= pre_thresh_q;
   assign detect      = window_live && hit && !detected_q[epoch_q] &&
                        (run_q == RunWidth'(win_count_q - 1'b1));
   assign timeout = window_valid && window_tag.timeout && !detect && !detected_q[window_tag.epoch];
@@ -245,6 +249,8 @@ module nrc_acq_front
     attempt_live.sync         = cfg_i.sync;
     attempt_live.zone_step    = load_step_q;
     attempt_live.preset_phase = load_phase_q;
+    attempt_live.acq_gain     = cfg_i.zone_acq_gain;
+    attempt_live.trk_gain     = cfg_i.zone_trk_gain;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,6 +261,8 @@ module nrc_acq_front
       split_used_q       <= 1'b0;
       win32_q            <= 1'b0;
       tone_inc_q         <= '0;
+      pre_thresh_q       <= '0;
+      tone_target_q      <= '0;
       res_count_q        <= WinCountWidth'(2);
       win_count_q        <= WinCountWidth'(2);
       attempt_q_settings <= '0;
@@ -267,8 +275,10 @@ module nrc_acq_front
 
       // The correlator takes the window size and tone in the start cycle
       if (armed_q || read_low) begin
-        win32_q    <= cfg_i.zone_win32;
-        tone_inc_q <= cfg_i.zone_tone_inc;
+        win32_q       <= cfg_i.zone_win32;
+        tone_inc_q    <= cfg_i.zone_tone_inc;
+        pre_thresh_q  <= cfg_i.zone_pre_thresh;
+        tone_target_q <= cfg_i.zone_tone_target;
       end
 
       if (start) begin
@@ -407,7 +417,7 @@ module nrc_acq_front
       .rst_ni        (rst_ni),
       .start_i       (start && !cfg_i.preset_mode),
       .target_coef_i (cfg_i.target.coef),
-      .taps_i        (cfg_i.eq_tap),
+      .taps_i        (taps_i),
       .phase_adj_i   (cfg_i.phase_adj),
       .aux_valid_o   (aux_valid),
       .aux_x_o       (aux_x),
@@ -479,7 +489,7 @@ module nrc_acq_front
   localparam logic signed [ToneProductWidth-1:0] ToneErrMin = -(1 <<< (ToneErrWidth - 1));
 
   assign tone_window = window_valid && hit && !detected_q[window_tag.epoch] && cfg_i.agc_en;
-  assign tone_diff   = ToneDiffWidth'(cfg_i.zone_tone_target) - ToneDiffWidth'(window_mag);
+  assign tone_diff   = ToneDiffWidth'(tone_target_q) - ToneDiffWidth'(window_mag);
   assign tone_mant   = {1'b0, cfg_i.tone_gain.mant};
   assign tone_term   = tone_product_q >>> cfg_i.tone_gain.exp;
 
@@ -511,11 +521,18 @@ module nrc_acq_front
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic [ToneWidth+2*MagWidth:0] zone_settings;
+  logic                          busy;
+
+  assign zone_settings = {win32_q, tone_inc_q, pre_thresh_q, tone_target_q};
+  assign busy          = (state_q != FrontIdle);
+
   `NRC_ASSERT(FitWithOutcome_A, fit_load == outcome_o.find)
   `NRC_ASSERT(FindOrTimeout_A, !(detect && timeout))
   `NRC_ASSERT(FeedOnlyInSearch_A, !feed || (state_q == FrontSearch))
   `NRC_ASSERT(WindowCountInRange_A, (win_count_q >= WinCountWidth'(2)))
   `NRC_ASSERT(OneToneUpdatePerWindow_A, !(tone_2_q && $past(tone_2_q)))
+  `NRC_ASSERT(ZoneHeldInAttempt_A, busy |=> !busy || $stable(zone_settings))
   `NRC_ASSERT(EpochChangesAtEntry_A, (epoch_q != $past(epoch_q)) |-> $past(search_entry))
 
 endmodule

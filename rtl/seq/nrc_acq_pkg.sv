@@ -14,6 +14,7 @@ package nrc_acq_pkg;
   localparam int unsigned EventPushWidth = $clog2(EventPorts + 1);
   localparam int unsigned AttemptEvents = 7;  // start, two finds, suspend, resume, lock, end
   localparam int unsigned LoadLead = 12;  // slots from a window's last word to its load
+  localparam int unsigned GainLead = 7;  // cycles from a word's slot to its loop gain stage
 
   // carried with each word through the delay line
   typedef struct packed {
@@ -31,6 +32,8 @@ package nrc_acq_pkg;
     sync_cfg_t              sync;
     logic [StepWidth-1:0]   zone_step;     // clamped
     logic [StepWidth-1:0]   preset_phase;  // (PHASE_PRESET * step) >> 16
+    loop_gain_t             acq_gain;
+    loop_gain_t             trk_gain;
   } attempt_t;
 
   // outcome of a search, in the cycle of its load slot

@@ -40,6 +40,9 @@ module nrc_acq_slot
     output logic                              freq_clear_o,
     output logic                              freq_add_valid_o,
     output logic signed [      FreqWidth-1:0] freq_add_o,
+    // gain sets of the word whose sum reaches the loop filter
+    output loop_gain_t                        acq_gain_o,
+    output loop_gain_t                        trk_gain_o,
     // loss of lock
     input  logic                              lock_valid_i,
     input  logic        [   LockDetWidth-1:0] lock_err_i,
@@ -340,6 +343,46 @@ module nrc_acq_slot
   assign state_o   = state_q;
 
   // ===========================================================================
+  // Loop gains
+  // ===========================================================================
+  // The gains of an attempt apply from its start slot, while the loop filter
+  // takes a word's gains with its phase sum GainLead cycles after the slot.
+  // The sets therefore travel with the words, so that the last words of one
+  // attempt keep its gains when the next one starts in another zone.
+  loop_gain_t acq_gain_q;
+  loop_gain_t trk_gain_q;
+  loop_gain_t slot_acq_gain;
+  loop_gain_t slot_trk_gain;
+  loop_gain_t acq_gain_pipe_q[GainLead];
+  loop_gain_t trk_gain_pipe_q[GainLead];
+
+  assign slot_acq_gain = begin_attempt ? attempt_i.acq_gain : acq_gain_q;
+  assign slot_trk_gain = begin_attempt ? attempt_i.trk_gain : trk_gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_gain_q <= '0;
+      trk_gain_q <= '0;
+      for (int stage = 0; stage < GainLead; stage++) begin
+        acq_gain_pipe_q[stage] <= '0;
+        trk_gain_pipe_q[stage] <= '0;
+      end
+    end else begin
+      acq_gain_q         <= slot_acq_gain;
+      trk_gain_q         <= slot_trk_gain;
+      acq_gain_pipe_q[0] <= slot_acq_gain;
+      trk_gain_pipe_q[0] <= slot_trk_gain;
+      for (int stage = 1; stage < GainLead; stage++) begin
+        acq_gain_pipe_q[stage] <= acq_gain_pipe_q[stage-1];
+        trk_gain_pipe_q[stage] <= trk_gain_pipe_q[stage-1];
+      end
+    end
+  end
+
+  assign acq_gain_o = acq_gain_pipe_q[GainLead-1];
+  assign trk_gain_o = trk_gain_pipe_q[GainLead-1];
+
+  // ===========================================================================
   // Loss of lock
   // ===========================================================================
   // A group starts with the first Track word of a search phase. Its marker is
@@ -447,5 +490,8 @@ module nrc_acq_slot
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
   `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
+  `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
+  `NRC_ASSERT(AcqGainsFollowSlot_A, acq_gain_o == $past(slot_acq_gain, GainLead))
+  `NRC_ASSERT(TrkGainsFollowSlot_A, trk_gain_o == $past(slot_trk_gain, GainLead))
 
 endmodule
