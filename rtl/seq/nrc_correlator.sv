@@ -79,15 +79,17 @@ module nrc_correlator
     logic [TagWidth-1:0] tag;
   } control_t;
 
+  // The range test looks at the bits above the result only, so that no
+  // comparator sits in front of the CORDIC's first stage.
+  localparam int unsigned HighWidth = CleanWidth - CleanShift - MagWidth + 1;
+
   function automatic logic signed [MagWidth-1:0] sat_clean(clean_t value);
-    clean_t shifted;
-    shifted = value >>> CleanShift;
-    if (shifted > CleanWidth'(CleanMax)) begin
-      return CleanMax;
-    end else if (shifted < CleanWidth'(CleanMin)) begin
-      return CleanMin;
+    logic [HighWidth-1:0] high;
+    high = value[CleanWidth-1-:HighWidth];
+    if ((high == '0) || (high == '1)) begin
+      return value[CleanShift+:MagWidth];
     end
-    return MagWidth'(shifted);
+    return value[CleanWidth-1] ? CleanMin : CleanMax;
   endfunction
 
   // ===========================================================================
@@ -395,6 +397,19 @@ module nrc_correlator
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  function automatic logic signed [MagWidth-1:0] sat_compare(clean_t value);
+    clean_t shifted;
+    shifted = value >>> CleanShift;
+    if (shifted > CleanWidth'(CleanMax)) begin
+      return CleanMax;
+    end else if (shifted < CleanWidth'(CleanMin)) begin
+      return CleanMin;
+    end
+    return MagWidth'(shifted);
+  endfunction
+
+  `NRC_ASSERT(RealSaturationExact_A, !clean_valid_q || (vector_x == sat_compare(clean_re_q)))
+  `NRC_ASSERT(ImagSaturationExact_A, !clean_valid_q || (vector_y == sat_compare(clean_im_q)))
   `NRC_ASSERT(WindowOfTwoWords_A,
               !(control_2_q.valid && control_2_q.window_last && control_2_q.window_first))
   `NRC_ASSERT(MagnitudeFits_A, !cordic_valid || (cordic_mag[MagWidth+1:MagWidth] == '0))
