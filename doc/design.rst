@@ -96,12 +96,73 @@ satisfy ``P < step``.
 Acquisition
 -----------
 
-``nrc_acq`` sees the sideband and ``bit_count_i`` of word *w* in cycle
-``c_w`` and pushes its events at edge e1. A start is taken only when five
-entries of the event queue are free, room for every event an attempt can
-push (start, suspend, resume, loss of lock, end). The correlator gives each
-window's result six cycles after the cycle of the window's last word, and
-the fit drives the load three cycles later, on the ninth word.
+``nrc_acq`` has a search part and a slot part. The search part
+(``nrc_acq_front``) sees the sideband of captured word *w* in cycle ``c_w``
+and its DC-free samples in ``c_w + 1``. It takes the starts and runs the
+correlator and the fit. The slot part (``nrc_acq_slot``) sees the sideband,
+the tag and ``bit_count_i`` of the word in slot *t* in cycle ``c_t``. It
+drives the loop state, the loads and the gain sets, and pushes events at
+edge e1. A start is taken only when seven entries of the event queue are
+free, room for every event an attempt can push (start, two found events,
+suspend, resume, loss of lock, end).
+
+The vector of a window that ends in word *E* enters the CORDIC in cycle
+``c_E + 3`` and its result is ready in ``c_E + 9``. The fit drives the load
+three cycles later, in the cycle of slot *E* + 12.
+
+The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
+16, and no stage holds more than three dependent adders. The half-turn
+negation is one of the three in the first stage, so the vector must reach
+the CORDIC without an adder or comparator in front of it. The correlator
+saturates the window vector by testing the bits above the 24-bit result,
+the fit presents the target and tap vectors from registers, and the servo
+unit only shifts its sums.
+
+The settings of the zone selected at a start hold for the whole attempt,
+including its resume after a wedge. They are latched as given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Setting
+     - Latched by
+     - Used by
+   * - STEP, PHASE_PRESET
+     - Search part, then slot part at the start slot
+     - Preset load, base step, fit
+   * - WIN32, TONE_INC, PRE_THRESH, TONE_TARGET
+     - Search part, in the start cycle
+     - Correlator, hit test, tone gain update
+   * - WIN_COUNT, RES_COUNT
+     - Search part, in the start cycle
+     - Run length of the search and of the resume
+   * - ZONE_ACQ, ZONE_TRK
+     - Search part, then slot part at the start slot
+     - Loop filter
+   * - DELAY
+     - Delay line, at a start after 12 words with the read gate low
+     - Delay line
+   * - VGA preset
+     - Gain integrator of the front end, at edge *w* + 1
+     - Gain loop
+   * - Target, live taps
+     - Fit, in the start cycle
+     - Required phase
+
+The slot part switches the gain sets in the start word's slot. The loop
+filter takes the gains of a word with its phase sum, seven cycles after the
+slot (``GainLead``), so the sets pass through a seven-stage pipeline beside
+the word. The last words of one attempt therefore keep its gains even when
+the next attempt starts in another zone a few slots later, as it can when a
+shorter delay skips the read-gate fall.
+
+The required phase uses the live taps, the equalizer's ``tap_o`` that
+STATUS/EQ_TAPi reads back, because with adaptation on they differ from the
+written EQ_TAPi values. The target angle and the tap angle go through the
+correlator's CORDIC as two extra vectors, once per attempt, in cycles that
+carry no window vector.
 
 Framer
 ------

@@ -62,12 +62,13 @@ module nrc_acq
   // ===========================================================================
   // Search on captured words
   // ===========================================================================
-  logic        room;
-  logic        front_start;
-  logic        slot_start;
-  attempt_t    attempt;
-  outcome_t    outcome;
-  fit_result_t fit;
+  logic                        room;
+  logic                        front_start;
+  logic                        slot_start;
+  attempt_t                    attempt;
+  outcome_t                    outcome;
+  fit_result_t                 fit;
+  logic        [StepWidth-1:0] base_last;
 
   nrc_acq_front u_front (
       .clk_i           (clk_i),
@@ -80,7 +81,7 @@ module nrc_acq
       .delay_i         (delay_i),
       .slot_start_i    (slot_start),
       .slot_attempt_i  (slot_tag_i.attempt),
-      .base_step_i     (base_step_o),
+      .base_step_i     (base_last),
       .freq_i          (freq_i),
       .packet_done_i   (packet_done_i),
       .packet_bad_i    (packet_bad_i),
@@ -124,6 +125,7 @@ module nrc_acq
       .nco_phase_o     (nco_phase_o),
       .nco_step_o      (nco_step_o),
       .base_step_o     (base_step_o),
+      .base_last_o     (base_last),
       .freq_clear_o    (freq_clear_o),
       .freq_add_valid_o(freq_add_valid_o),
       .freq_add_o      (freq_add_o),

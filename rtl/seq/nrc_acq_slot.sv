@@ -37,6 +37,7 @@ module nrc_acq_slot
     output logic        [      StepWidth-1:0] nco_step_o,
     // timing loop
     output logic        [      StepWidth-1:0] base_step_o,
+    output logic        [      StepWidth-1:0] base_last_o,
     output logic                              freq_clear_o,
     output logic                              freq_add_valid_o,
     output logic signed [      FreqWidth-1:0] freq_add_o,
@@ -338,9 +339,14 @@ module nrc_acq_slot
     end
   end
 
-  assign start_o   = begin_attempt;
+  // The fit takes the base step of the previous slot, which keeps the start
+  // decision off its step path. The base changes only at a start or a load,
+  // never in the slots just before a load of the same search.
+  assign base_last_o = base_q;
+
+  assign start_o = begin_attempt;
   assign attempt_o = open;
-  assign state_o   = state_q;
+  assign state_o = state_q;
 
   // ===========================================================================
   // Loop gains
@@ -490,6 +496,7 @@ module nrc_acq_slot
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
   `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
+  `NRC_ASSERT(BaseSettledBeforeLoad_A, find_load |-> (base_q == $past(base_q, 3)))
   `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
   `NRC_ASSERT(AcqGainsFollowSlot_A, acq_gain_o == $past(slot_acq_gain, GainLead))
   `NRC_ASSERT(TrkGainsFollowSlot_A, trk_gain_o == $past(slot_trk_gain, GainLead))
