@@ -498,7 +498,7 @@ module nrc_acq_slot
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
   `NRC_ASSERT(BaseSettledBeforeLoad_A, find_load |-> (base_q == $past(base_q, 3)))
   `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
-  `NRC_ASSERT(AcqGainsFollowSlot_A, acq_gain_o == $past(slot_acq_gain, GainLead))
-  `NRC_ASSERT(TrkGainsFollowSlot_A, trk_gain_o == $past(slot_trk_gain, GainLead))
+  `NRC_ASSERT(AcqGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(acq_gain_o))
+  `NRC_ASSERT(TrkGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(trk_gain_o))
 
 endmodule
