@@ -108,7 +108,11 @@ suspend, resume, loss of lock, end).
 
 The vector of a window that ends in word *E* enters the CORDIC in cycle
 ``c_E + 3`` and its result is ready in ``c_E + 9``. The fit drives the load
-three cycles later, in the cycle of slot *E* + 12.
+three cycles later, in the cycle of slot *E* + 12. It takes the base step
+``B`` of the previous slot for the load step and the held test, which keeps
+the start decision of the current slot off that path. ``B`` changes only at
+a start or a load, and a load comes at least four slots after the start of
+its search, so the value is the same.
 
 The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
 16, and no stage holds more than three dependent adders. The half-turn
