@@ -106,27 +106,6 @@ edge e1. A start is taken only when seven entries of the event queue are
 free, room for every event an attempt can push (start, two found events,
 suspend, resume, loss of lock, end).
 
-The vector of a window that ends in word *E* enters the CORDIC in cycle
-``c_E + 3`` and its result is ready in ``c_E + 9``. The fit drives the load
-three cycles later, in the cycle of slot *E* + 12. It takes the base step
-``B`` of the previous slot for the load step and the held test, which keeps
-the start decision of the current slot off that path. ``B`` changes only at
-a start or a load, and a load comes at least four slots after the start of
-its search, so the value is the same.
-
-The slot part matches a search outcome with the epoch of the slot before
-the load word and registers the result. The epoch changes only on a start
-or resume word, and neither can take a find load, so ``nco_load_o`` waits
-only on the tag's start bit and the gates of the load word.
-
-The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
-16, and no stage holds more than three dependent adders. The half-turn
-negation is one of the three in the first stage, so the vector must reach
-the CORDIC without an adder or comparator in front of it. The correlator
-saturates the window vector by testing the bits above the 24-bit result,
-the fit presents the target and tap vectors from registers, and the servo
-unit only shifts its sums.
-
 The settings of the zone selected at a start hold for the whole attempt,
 including its resume after a wedge. They are latched as given in the
 following table.
@@ -172,6 +151,27 @@ STATUS/EQ_TAPi reads back, because with adaptation on they differ from the
 written EQ_TAPi values. The target angle and the tap angle go through the
 correlator's CORDIC as two extra vectors, once per attempt, in cycles that
 carry no window vector.
+
+The vector of a window that ends in word *E* enters the CORDIC in cycle
+``c_E + 3`` and its result is ready in ``c_E + 9``. The fit drives the load
+three cycles later, in the cycle of slot *E* + 12. It takes the base step
+``B`` of the previous slot for the load step and the held test, which keeps
+the start decision of the current slot off that path. ``B`` changes only at
+a start or a load, and a load comes at least four slots after the start of
+its search, so the value is the same.
+
+The slot part matches a search outcome with the epoch of the slot before
+the load word and registers the result. The epoch changes only on a start
+or resume word, and neither can take a find load, so ``nco_load_o`` waits
+only on the tag's start bit and the gates of the load word.
+
+The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
+16, and no stage holds more than three dependent adders. The half-turn
+negation is one of the three in the first stage, so the vector must reach
+the CORDIC without an adder or comparator in front of it. The correlator
+saturates the window vector by testing the bits above the 24-bit result,
+the fit presents the target and tap vectors from registers, and the servo
+unit only shifts its sums.
 
 Framer
 ------
