@@ -160,11 +160,6 @@ the start decision of the current slot off that path. ``B`` changes only at
 a start or a load, and a load comes at least four slots after the start of
 its search, so the value is the same.
 
-The slot part matches a search outcome with the epoch of the slot before
-the load word and registers the result. The epoch changes only on a start
-or resume word, and neither can take a find load, so ``nco_load_o`` waits
-only on the tag's start bit and the gates of the load word.
-
 The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
 16, and no stage holds more than three dependent adders. The half-turn
 negation is one of the three in the first stage, so the vector must reach

@@ -67,7 +67,6 @@ module nrc_acq
   logic                        slot_start;
   attempt_t                    attempt;
   outcome_t                    outcome;
-  outcome_t                    outcome_next;
   fit_result_t                 fit;
   logic        [StepWidth-1:0] base_last;
 
@@ -93,7 +92,6 @@ module nrc_acq
       .tone_err_valid_o(tone_err_valid_o),
       .tone_err_o      (tone_err_o),
       .outcome_o       (outcome),
-      .outcome_next_o  (outcome_next),
       .fit_o           (fit),
       .freq_valid_o    (freq_valid_o)
   );
@@ -117,7 +115,6 @@ module nrc_acq
       .attempt_i       (attempt),
       .front_start_i   (front_start),
       .outcome_i       (outcome),
-      .outcome_next_i  (outcome_next),
       .fit_i           (fit),
       .event_count_i   (event_count),
       .room_o          (room),

@@ -42,7 +42,6 @@ module nrc_acq_front
     output logic signed [              15:0] tone_err_o,
     // search outcome and fit, in the cycle of the load slot
     output outcome_t                         outcome_o,
-    output outcome_t                         outcome_next_o,
     output fit_result_t                      fit_o,
     output logic                             freq_valid_o
 );
@@ -469,8 +468,7 @@ module nrc_acq_front
     end
   end
 
-  assign outcome_o      = outcome_q[OutcomeDelay-1];
-  assign outcome_next_o = outcome_q[OutcomeDelay-2];
+  assign outcome_o = outcome_q[OutcomeDelay-1];
 
   // ===========================================================================
   // Tone gain in Search

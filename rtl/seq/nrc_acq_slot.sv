@@ -24,9 +24,6 @@ module nrc_acq_slot
     input  logic                              front_start_i,
     // search outcome and fit of the load slot
     input  outcome_t                          outcome_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  outcome_t                          outcome_next_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  fit_result_t                       fit_i,
     // event queue
     input  logic        [EventCountWidth-1:0] event_count_i,
@@ -107,7 +104,6 @@ module nrc_acq_slot
   logic                         gate_event;
   logic                         can_split;
   logic                         find;
-  logic                         find_next_q;
   logic                         timeout;
   logic                         lock_pending_q;
   logic        [Candidates-1:0] want;
@@ -124,7 +120,7 @@ module nrc_acq_slot
   assign servo_high = sb_i.servo_gate;
   assign gate_event = read_low || servo_high;
   assign can_split  = !split_used_q && (split_bits_q != '0) && (split_bits_q < sector_bits_q);
-  assign find       = find_next_q;
+  assign find       = outcome_i.find && (outcome_i.epoch == tag_i.epoch);
   assign timeout    = outcome_i.timeout && (outcome_i.attempt == tag_i.attempt);
   assign held_load  = resumed_q || (!fresh_q && fit_i.in_tol);
 
@@ -202,18 +198,6 @@ module nrc_acq_slot
 
     // A loss of lock at the index of the end has no effect and is dropped
     want[SlotLock] = lock_pending_q && open && !close;
-  end
-
-  // A find is matched with the epoch of the slot before it, so that the NCO
-  // load waits on no comparator. The epoch changes only on a start or resume
-  // word, and neither can take a find load.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      find_next_q <= 1'b0;
-    end else begin
-      find_next_q <= (state_d == AcqSearch) && outcome_next_i.find &&
-                     (outcome_next_i.epoch == tag_i.epoch);
-    end
   end
 
   always_comb begin
@@ -499,10 +483,8 @@ module nrc_acq_slot
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic                  find_now;
   logic [Candidates-1:0] want_count;
 
-  assign find_now = outcome_i.find && (outcome_i.epoch == tag_i.epoch);
   assign want_count = Candidates'(want[0]) + Candidates'(want[1]) + Candidates'(want[2]) +
                       Candidates'(want[3]);
 
@@ -514,7 +496,6 @@ module nrc_acq_slot
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
   `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
-  `NRC_ASSERT(FindMatchesEpoch_A, ((state_q == AcqSearch) && !tag_i.start) |-> (find == find_now))
   `NRC_ASSERT(BaseSettledBeforeLoad_A, find_load |-> (base_q == $past(base_q, 3)))
   `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
   `NRC_ASSERT(AcqGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(acq_gain_o))
