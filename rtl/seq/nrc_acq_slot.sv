@@ -37,9 +37,13 @@ module nrc_acq_slot
     output logic        [      StepWidth-1:0] nco_step_o,
     // timing loop
     output logic        [      StepWidth-1:0] base_step_o,
+    output logic        [      StepWidth-1:0] base_last_o,
     output logic                              freq_clear_o,
     output logic                              freq_add_valid_o,
     output logic signed [      FreqWidth-1:0] freq_add_o,
+    // gain sets of the word whose sum reaches the loop filter
+    output loop_gain_t                        acq_gain_o,
+    output loop_gain_t                        trk_gain_o,
     // loss of lock
     input  logic                              lock_valid_i,
     input  logic        [   LockDetWidth-1:0] lock_err_i,
@@ -335,9 +339,54 @@ module nrc_acq_slot
     end
   end
 
-  assign start_o   = begin_attempt;
+  // The fit takes the base step of the previous slot, which keeps the start
+  // decision off its step path. The base changes only at a start or a load,
+  // never in the slots just before a load of the same search.
+  assign base_last_o = base_q;
+
+  assign start_o = begin_attempt;
   assign attempt_o = open;
-  assign state_o   = state_q;
+  assign state_o = state_q;
+
+  // ===========================================================================
+  // Loop gains
+  // ===========================================================================
+  // The gains of an attempt apply from its start slot, while the loop filter
+  // takes a word's gains with its phase sum GainLead cycles after the slot.
+  // The sets therefore travel with the words, so that the last words of one
+  // attempt keep its gains when the next one starts in another zone.
+  loop_gain_t acq_gain_q;
+  loop_gain_t trk_gain_q;
+  loop_gain_t slot_acq_gain;
+  loop_gain_t slot_trk_gain;
+  loop_gain_t acq_gain_pipe_q[GainLead];
+  loop_gain_t trk_gain_pipe_q[GainLead];
+
+  assign slot_acq_gain = begin_attempt ? attempt_i.acq_gain : acq_gain_q;
+  assign slot_trk_gain = begin_attempt ? attempt_i.trk_gain : trk_gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_gain_q <= '0;
+      trk_gain_q <= '0;
+      for (int stage = 0; stage < GainLead; stage++) begin
+        acq_gain_pipe_q[stage] <= '0;
+        trk_gain_pipe_q[stage] <= '0;
+      end
+    end else begin
+      acq_gain_q         <= slot_acq_gain;
+      trk_gain_q         <= slot_trk_gain;
+      acq_gain_pipe_q[0] <= slot_acq_gain;
+      trk_gain_pipe_q[0] <= slot_trk_gain;
+      for (int stage = 1; stage < GainLead; stage++) begin
+        acq_gain_pipe_q[stage] <= acq_gain_pipe_q[stage-1];
+        trk_gain_pipe_q[stage] <= trk_gain_pipe_q[stage-1];
+      end
+    end
+  end
+
+  assign acq_gain_o = acq_gain_pipe_q[GainLead-1];
+  assign trk_gain_o = trk_gain_pipe_q[GainLead-1];
 
   // ===========================================================================
   // Loss of lock
@@ -447,5 +496,9 @@ module nrc_acq_slot
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
   `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
+  `NRC_ASSERT(BaseSettledBeforeLoad_A, find_load |-> (base_q == $past(base_q, 3)))
+  `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
+  `NRC_ASSERT(AcqGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(acq_gain_o))
+  `NRC_ASSERT(TrkGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(trk_gain_o))
 
 endmodule
