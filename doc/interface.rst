@@ -942,6 +942,11 @@ previous attempt started (or since reset), and the event queue has room. Its
 start index ``B`` is the bit index of the first bit produced by word *w*.
 ``SECTOR_BITS``, ``SPLIT_BITS`` and the sync settings are latched at the
 start, so a register write during an attempt applies to the next attempt.
+Every field of the zone selected at the start (ZONE_STEPz, ZONE_CFGz,
+ZONE_TONEz, ZONE_ACQz, ZONE_TRKz, ZONE_THRESHz and ZONE_TARGETz) is latched
+in the same way and used for the whole attempt, including its resume after a
+wedge. The VGA field that ``A`` follows while AGC is disabled is the
+exception (section `Gain loop`_).
 The zone and PHASE_PRESET must be stable for two words before the read gate
 rises, because the start is held one word after a change to either.
 
