@@ -11,4 +11,5 @@ opt_clean
 # no latch, loop, undriven or multiply driven net
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-tee -o build/elab/stat.txt stat
+# cell statistics go to the log that make elab keeps
+tee -q stat
