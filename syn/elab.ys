@@ -12,4 +12,4 @@ opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 # cell statistics go to the log that make elab keeps
-tee -q stat
+stat
