@@ -30,8 +30,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt \
-        mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
+.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt formal-servo-gate \
+        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
 
 all: lint elab test
 
@@ -79,8 +79,10 @@ test: benches
 # ------------------------------------------------------------------------------
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
+GATE_MUTANT  := $(BUILD)/formal/gate_mutant
+SCALE_MUTANT := $(BUILD)/formal/scale_mutant
 
-formal: formal-compactor formal-skid formal-adapt
+formal: formal-compactor formal-skid formal-adapt formal-servo-gate formal-servo-scale
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -101,6 +103,22 @@ formal-adapt:
 	    $(ADAPT_MUTANT)/rtl/eq/nrc_eq_adapt.sv > $(BUILD)/formal/nrc_eq_adapt_mutant.sv
 	NRC_ADAPT_MUTANT=$(abspath $(BUILD)/formal/nrc_eq_adapt_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/eq_adapt dv/formal/eq_adapt/eq_adapt.sby
+
+formal-servo-gate:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 40 $(GATE_MUTANT)
+	sed 's/^module nrc_servo$$/module nrc_servo_mutant/' $(GATE_MUTANT)/rtl/servo/nrc_servo.sv \
+	    > $(BUILD)/formal/nrc_servo_mutant.sv
+	NRC_GATE_MUTANT=$(abspath $(BUILD)/formal/nrc_servo_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/servo_gate dv/formal/servo_gate/servo_gate.sby
+
+formal-servo-scale:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 38 $(SCALE_MUTANT)
+	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
+	    sby -f -d $(BUILD)/formal/servo_scale_design dv/formal/servo_scale/servo_scale.sby design
+	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
+	    sby -f -d $(BUILD)/formal/servo_scale_mutant dv/formal/servo_scale/servo_scale.sby mutant
 
 # ------------------------------------------------------------------------------
 # Mutants: one-line faults from dv/mutants/mutants.tsv

@@ -286,5 +286,6 @@ module nrc_servo_out
   `NRC_ASSERT(ReservedZero_A, !out_valid_q || (out_q.rsvd == '0))
   `NRC_ASSERT(BurstNonNegative_A,
               !product_valid_q || (product_info_q.kind == ServoPhase) || (scaled >= 0))
+  `NRC_ASSERT(ScaleHalvesNonNegative_A, !mag_valid || ((scale_high >= 0) && (scale_low >= 0)))
 
 endmodule
