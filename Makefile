@@ -112,6 +112,18 @@ formal-servo-gate:
 	NRC_GATE_MUTANT=$(abspath $(BUILD)/formal/nrc_servo_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/servo_gate dv/formal/servo_gate/servo_gate.sby
 
+# The scale select mutant read with every undefined bit as zero, the value
+# Verilator gives it, against the original by equivalence induction
+SCALE_SOURCES := rtl/common/nrc_pkg.sv rtl/servo/nrc_servo_pkg.sv rtl/common/nrc_fifo.sv \
+                 rtl/common/nrc_cordic.sv
+SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
+                     rtl/servo/nrc_servo_out.sv --top nrc_servo_out; \
+                 read_slang -DSYNTHESIS -Wno-error=range-oob -Irtl/common $(SCALE_SOURCES) \
+                     $(BUILD)/formal/nrc_servo_out_mutant.sv --top nrc_servo_out_mutant; \
+                 proc; memory -nomap; setundef -zero; opt -full; async2sync; \
+                 equiv_make nrc_servo_out nrc_servo_out_mutant equiv; hierarchy -top equiv; \
+                 equiv_simple -seq 2; equiv_induct; equiv_status -assert
+
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/scripts/mutants.py apply 38 $(SCALE_MUTANT)
@@ -119,6 +131,9 @@ formal-servo-scale:
 	    sby -f -d $(BUILD)/formal/servo_scale_design dv/formal/servo_scale/servo_scale.sby design
 	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
 	    sby -f -d $(BUILD)/formal/servo_scale_mutant dv/formal/servo_scale/servo_scale.sby mutant
+	sed 's/^module nrc_servo_out$$/module nrc_servo_out_mutant/' \
+	    $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv > $(BUILD)/formal/nrc_servo_out_mutant.sv
+	yosys -q -l $(BUILD)/formal/servo_scale_zero.log -p "$(SCALE_ZERO)"
 
 # ------------------------------------------------------------------------------
 # Mutants: one-line faults from dv/mutants/mutants.tsv
