@@ -74,8 +74,9 @@ test: benches
 	    --build $(BUILD)/sim --jobs $(JOBS)
 
 # ------------------------------------------------------------------------------
-# Formal: compactor bit conservation at two lanes, and the skid buffer and the
-# LMS update stage against mutants 22 and 41 by k-induction from reset
+# Formal: compactor bit conservation at two lanes, the skid buffer, the LMS
+# update stage and the servo estimator against mutants 22, 41 and 40 by
+# k-induction from reset, and the servo scale operands against mutant 38
 # ------------------------------------------------------------------------------
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
@@ -127,8 +128,7 @@ SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/scripts/mutants.py apply 38 $(SCALE_MUTANT)
-	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
-	    sby -f -d $(BUILD)/formal/servo_scale_design dv/formal/servo_scale/servo_scale.sby design
+	sby -f -d $(BUILD)/formal/servo_scale_design dv/formal/servo_scale/servo_scale.sby design
 	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
 	    sby -f -d $(BUILD)/formal/servo_scale_mutant dv/formal/servo_scale/servo_scale.sby mutant
 	sed 's/^module nrc_servo_out$$/module nrc_servo_out_mutant/' \

@@ -483,9 +483,11 @@ in the following table.
    * - Waived
      - 2 (rows 2 and 35), each with its reason in the table
    * - Proved equivalent
-     - 2 (rows 22 and 41)
+     - 3 (rows 22, 40 and 41)
+   * - Killed by a formal check alone
+     - 1 (row 38), marked known in the table
    * - Survived, open
-     - 2 (rows 38 and 40)
+     - 0
    * - Not built or timed out
      - 0
 
@@ -517,19 +519,39 @@ slicers of the two copies are merged before the proof.
 
 Row 38 widens the select of the upper scale half in the servo output stage
 by two bits. After truncation the bit above the scale field lands in the
-sign position of ``scale_high``. Verilator reads that bit as zero, so no
-test run in Verilator can see the mutant, although the language defines it
-as unknown. The row stays open until the servo output stage has
-a four-state check or an assertion on that operand.
+sign position of ``scale_high``. The language defines that bit as unknown,
+Verilator reads it as zero, and slang rejects the select as out of range.
+``make formal-servo-scale`` checks the row under both readings. With every
+undefined bit a free value in every cycle, the assertion that both scale
+halves are non-negative when the multiplier takes them is proved on the
+design by induction and fails on the mutant at step 7, the first result out
+of the CORDIC. The row is therefore a real fault and is killed by this
+check. With every undefined bit read as zero, ``equiv_induct`` proves the
+mutant equal to the original, which is why no Verilator test can kill it.
+The row carries ``known:`` in the table, so ``make mutants`` still runs it
+and reports it as a known survivor of ``tb_servo``. The same assertion
+(``ScaleHalvesNonNegative_A``) runs in every simulation.
 
 Row 40 sets the reset value of ``gate_q`` in the servo estimator, the
 previous servo gate from which a wedge start is found. In ``nrc_top`` the
 gate reaches the estimator from the front-end word register, which resets
-to zero on the same reset, so ``gate_q`` is written low on the first edge
-before any start is judged. ``tb_servo`` could kill the row only with a
-servo gate high as the reset ends, which the top level never presents. The
-row stays open until a proof from reset covers the front end and the
-estimator together.
+to zero on the same reset and still holds zero in the first cycle after it,
+so ``gate_q`` is written low before any start is judged.
+``make formal-servo-gate`` proves this on a miter of the original and
+mutated estimators fed by the real front-end word register. From a reset in
+the first cycle, with reset free afterwards, the wedge start and the samples
+and word control that feed the MAC agree in every cycle. The miter closes by
+k-induction at depth 1, with every window register equal in the two copies
+and the two ``gate_q`` allowed to differ only while the front-end gate is
+low. The proof takes under a minute.
+
+The MAC and the output stage are cut from the row 40 proof to keep their
+multipliers out of the induction. They are the same modules in both copies,
+share the reset and drive nothing back into the window logic, and the output
+stage reads only queue entries that were written, so equal inputs from reset
+give equal ports. Fed with a free sideband gate instead of the front-end
+register, the same miter fails at step 0, which is the only way
+``tb_servo`` could have killed the row.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
 rewritten, and rows 31 to 36 were drawn in their place.
