@@ -30,8 +30,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
 TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt \
-        mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
+.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt formal-servo-gate \
+        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
 
 all: lint elab test
 
@@ -74,13 +74,16 @@ test: benches
 	    --build $(BUILD)/sim --jobs $(JOBS)
 
 # ------------------------------------------------------------------------------
-# Formal: compactor bit conservation at two lanes, and the skid buffer and the
-# LMS update stage against mutants 22 and 41 by k-induction from reset
+# Formal: compactor bit conservation at two lanes, the skid buffer, the LMS
+# update stage and the servo estimator against mutants 22, 41 and 40 by
+# k-induction from reset, and the servo scale operands against mutant 38
 # ------------------------------------------------------------------------------
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
+GATE_MUTANT  := $(BUILD)/formal/gate_mutant
+SCALE_MUTANT := $(BUILD)/formal/scale_mutant
 
-formal: formal-compactor formal-skid formal-adapt
+formal: formal-compactor formal-skid formal-adapt formal-servo-gate formal-servo-scale
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -101,6 +104,36 @@ formal-adapt:
 	    $(ADAPT_MUTANT)/rtl/eq/nrc_eq_adapt.sv > $(BUILD)/formal/nrc_eq_adapt_mutant.sv
 	NRC_ADAPT_MUTANT=$(abspath $(BUILD)/formal/nrc_eq_adapt_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/eq_adapt dv/formal/eq_adapt/eq_adapt.sby
+
+formal-servo-gate:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 40 $(GATE_MUTANT)
+	sed 's/^module nrc_servo$$/module nrc_servo_mutant/' $(GATE_MUTANT)/rtl/servo/nrc_servo.sv \
+	    > $(BUILD)/formal/nrc_servo_mutant.sv
+	NRC_GATE_MUTANT=$(abspath $(BUILD)/formal/nrc_servo_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/servo_gate dv/formal/servo_gate/servo_gate.sby
+
+# The scale select mutant read with every undefined bit as zero, the value
+# Verilator gives it, against the original by equivalence induction
+SCALE_SOURCES := rtl/common/nrc_pkg.sv rtl/servo/nrc_servo_pkg.sv rtl/common/nrc_fifo.sv \
+                 rtl/common/nrc_cordic.sv
+SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
+                     rtl/servo/nrc_servo_out.sv --top nrc_servo_out; \
+                 read_slang -DSYNTHESIS -Wno-error=range-oob -Irtl/common $(SCALE_SOURCES) \
+                     $(BUILD)/formal/nrc_servo_out_mutant.sv --top nrc_servo_out_mutant; \
+                 proc; memory -nomap; setundef -zero; opt -full; async2sync; \
+                 equiv_make nrc_servo_out nrc_servo_out_mutant equiv; hierarchy -top equiv; \
+                 equiv_simple -seq 2; equiv_induct; equiv_status -assert
+
+formal-servo-scale:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 38 $(SCALE_MUTANT)
+	sby -f -d $(BUILD)/formal/servo_scale_design dv/formal/servo_scale/servo_scale.sby design
+	NRC_SCALE_MUTANT=$(abspath $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv) \
+	    sby -f -d $(BUILD)/formal/servo_scale_mutant dv/formal/servo_scale/servo_scale.sby mutant
+	sed 's/^module nrc_servo_out$$/module nrc_servo_out_mutant/' \
+	    $(SCALE_MUTANT)/rtl/servo/nrc_servo_out.sv > $(BUILD)/formal/nrc_servo_out_mutant.sv
+	yosys -q -l $(BUILD)/formal/servo_scale_zero.log -p "$(SCALE_ZERO)"
 
 # ------------------------------------------------------------------------------
 # Mutants: one-line faults from dv/mutants/mutants.tsv
