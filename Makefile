@@ -31,7 +31,8 @@ TEST_LIST     := dv/tests/tests.txt
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt \
-        mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
+        mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1 \
+        coverage coverage-report
 
 all: lint elab test
 
@@ -72,6 +73,38 @@ $(BENCHES):
 test: benches
 	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
 	    --build $(BUILD)/sim --jobs $(JOBS)
+
+# ------------------------------------------------------------------------------
+# Coverage: RTL lines, branches and cover points over the test list (outside
+# CI). Points outside rtl/ are dropped by the report, and waivers are read from
+# COV_WAIVERS with a reason on every line.
+# ------------------------------------------------------------------------------
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD    := $(BUILD)/cov
+COV_MIN      ?= 90
+COV_WAIVERS  := dv/tests/coverage_waivers.txt
+COV_BENCHES  := $(addprefix cov-,$(BENCHES))
+
+$(COV_BENCHES): cov-%:
+	@mkdir -p $(COV_BUILD)/sim/$*
+	$(VERILATOR) $(VL_SIM_FLAGS) --coverage-line --coverage-user --top-module $* -f $($*_F) \
+	    -Mdir $(COV_BUILD)/sim/$* -o V$* > $(COV_BUILD)/sim/$*/build.log 2>&1 \
+	    || { tail -40 $(COV_BUILD)/sim/$*/build.log; exit 1; }
+
+coverage: $(COV_BENCHES)
+	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/tests_failed; mkdir -p $(COV_BUILD)/data
+	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
+	    --build $(COV_BUILD)/sim --jobs $(JOBS) --coverage $(COV_BUILD)/data \
+	    || touch $(COV_BUILD)/tests_failed
+	$(MAKE) --no-print-directory coverage-report
+	@! test -e $(COV_BUILD)/tests_failed || { echo "coverage: listed tests failed"; exit 1; }
+
+coverage-report:
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 \
+	    $(COV_BUILD)/merged.dat > /dev/null
+	$(PYTHON) dv/scripts/coverage_report.py $(COV_BUILD)/merged.dat \
+	    --waivers $(COV_WAIVERS) --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
 
 # ------------------------------------------------------------------------------
 # Formal: compactor bit conservation at two lanes, and the skid buffer and the

@@ -38,12 +38,16 @@ def read_known(path):
     return known
 
 
-def run_one(build, bench, test, seed, extra, timeout, log_dir):
+def run_one(build, bench, test, seed, extra, timeout, log_dir, coverage_dir):
     binary = os.path.join(build, bench, "V" + bench)
     log_path = os.path.join(log_dir, f"{bench}.{test}.{seed}.log")
     if not os.path.exists(binary):
         return False, log_path, "bench not built"
     command = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"] + extra
+    coverage_path = ""
+    if coverage_dir:
+        coverage_path = os.path.join(coverage_dir, f"{bench}.{test}.{seed}.dat")
+        command.append(f"+verilator+coverage+file+{coverage_path}")
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -56,6 +60,9 @@ def run_one(build, bench, test, seed, extra, timeout, log_dir):
     if not passed:
         failed = [l for l in result.stdout.splitlines() if "TEST FAILED" in l or "ASSERT" in l]
         reason = failed[0] if failed else f"exit status {result.returncode}"
+    elif coverage_path and not os.path.exists(coverage_path):
+        passed = False
+        reason = "no coverage data written"
     return passed, log_path, reason
 
 
@@ -67,6 +74,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", default="", help="folder for coverage data files")
     args = parser.parse_args()
 
     entries = read_list(args.list)
@@ -79,7 +87,9 @@ def main():
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
-            pool.submit(run_one, args.build, b, t, s, x, args.timeout, log_dir): (b, t, s)
+            pool.submit(
+                run_one, args.build, b, t, s, x, args.timeout, log_dir, args.coverage
+            ): (b, t, s)
             for b, t, s, x in entries
         }
         for future in concurrent.futures.as_completed(futures):

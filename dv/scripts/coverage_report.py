@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_report.py : RTL coverage table from merged Verilator data
+# =============================================================================
+
+import argparse
+import collections
+import re
+import sys
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+WAIVER = re.compile(r"^(rtl/\S+)\s+(\d+)(?:-(\d+))?\s*:\s*(\S.*)$")
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def span_lines(text, first):
+    lines = set()
+    for part in (text or str(first)).split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    # Sum every point over its instances, so a block counts as hit when any
+    # instance of its module reached it.
+    points = collections.defaultdict(int)
+    spans = {}
+    with open(path, encoding="latin-1") as handle:
+        header = handle.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise ValueError(f"{path}: not a Verilator coverage file")
+        for number, line in enumerate(handle, 2):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                raise ValueError(f"{path}:{number}: unreadable point")
+            fields = dict(
+                item.split("\x02", 1) for item in match.group(1).split("\x01") if item
+            )
+            source = fields.get("f", "")
+            if not source.startswith("rtl/"):
+                continue
+            kind = fields.get("t") or fields.get("page", "").split("/")[0].removeprefix("v_")
+            key = (source, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
+            points[key] += int(match.group(2))
+            spans[key] = span_lines(fields.get("S"), fields["l"])
+    return points, spans
+
+
+def read_waivers(path):
+    waivers = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = WAIVER.match(line)
+            if not match:
+                raise ValueError(f"{path}:{number}: expected 'rtl/file lines : reason'")
+            first = int(match.group(2))
+            waivers.append((match.group(1), first, int(match.group(3) or first)))
+    return waivers
+
+
+def waived(waivers, source, line):
+    return any(source == w[0] and w[1] <= line <= w[2] for w in waivers)
+
+
+def ranges(numbers):
+    runs = []
+    for number in sorted(numbers):
+        if runs and number <= runs[-1][1] + 1:
+            runs[-1][1] = number
+        else:
+            runs.append([number, number])
+    return runs
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--uncovered", default="")
+    parser.add_argument("--show", type=int, default=3, help="largest gaps shown per unit")
+    args = parser.parse_args()
+
+    try:
+        points, spans = read_points(args.data)
+        waivers = read_waivers(args.waivers)
+    except (OSError, ValueError, KeyError) as error:
+        print(f"coverage: FAIL, {error}")
+        return 1
+    if not points:
+        print(f"coverage: FAIL, no RTL points in {args.data}")
+        return 1
+
+    # Lines: a source line is hit when every block that holds it was reached
+    line_hit = {}
+    for key, count in points.items():
+        source, line, _, kind, _ = key
+        if kind != "line" or waived(waivers, source, line):
+            continue
+        for number in spans[key]:
+            previous = line_hit.get((source, number), True)
+            line_hit[(source, number)] = previous and count > 0
+
+    stats = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    for (source, _), hit in line_hit.items():
+        stats[unit_of(source)][0] += hit
+        stats[unit_of(source)][1] += 1
+    missed_cover = []
+    for key, count in points.items():
+        source, line, _, kind, label = key
+        if kind == "line" or waived(waivers, source, line):
+            continue
+        column = 2 if kind == "branch" else 4
+        stats[unit_of(source)][column] += count > 0
+        stats[unit_of(source)][column + 1] += 1
+        if kind != "branch" and count == 0:
+            missed_cover.append(f"{source}:{line} {label}")
+
+    print(f"{'unit':<10} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'cover':>7}")
+    total = [0] * 6
+    for unit in sorted(stats):
+        row = stats[unit]
+        total = [a + b for a, b in zip(total, row)]
+        print(
+            f"{unit:<10} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>6.1f}"
+            f" {row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>6.1f} {row[4]:>3}/{row[5]:<3}"
+        )
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    print(
+        f"{'total':<10} {total[0]:>6}/{total[1]:<6} {line_percent:>6.1f}"
+        f" {total[2]:>6}/{total[3]:<6} {branch_percent:>6.1f} {total[4]:>3}/{total[5]:<3}"
+    )
+
+    # Uncovered blocks, largest first within each unit
+    gaps = collections.defaultdict(list)
+    by_file = collections.defaultdict(set)
+    for (source, number), hit in line_hit.items():
+        if not hit:
+            by_file[source].add(number)
+    for key, count in points.items():
+        if key[3] == "branch" and count == 0 and not waived(waivers, key[0], key[1]):
+            by_file[key[0]].add(key[1])
+    for source, numbers in by_file.items():
+        for low, high in ranges(numbers):
+            gaps[unit_of(source)].append((high - low + 1, source, low, high))
+    report = []
+    for unit in sorted(gaps):
+        for size, source, low, high in sorted(gaps[unit], key=lambda g: (-g[0], g[1], g[2])):
+            report.append(f"{unit:<10} {source}:{low}-{high} ({size} lines)")
+    if args.uncovered:
+        with open(args.uncovered, "w") as handle:
+            handle.write("\n".join(report) + "\n")
+    print("largest gaps:")
+    for unit in sorted(gaps):
+        for line in [r for r in report if r.startswith(f"{unit} ")][: args.show]:
+            print(f"  {line}")
+    for label in missed_cover:
+        print(f"cover point never hit: {label}")
+
+    failed = line_percent < args.min or branch_percent < args.min or missed_cover
+    verdict = "FAIL" if failed else "PASS"
+    print(
+        f"coverage: {verdict}, lines {line_percent:.1f} %, branches {branch_percent:.1f} %,"
+        f" cover points {total[4]}/{total[5]}, minimum {args.min:g} %"
+    )
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
