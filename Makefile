@@ -28,6 +28,8 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
                  -j $(JOBS) -CFLAGS $(OPT)
 
 TEST_LIST     := dv/tests/tests.txt
+comma         := ,
+space         := $(subst ,, )
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt \
@@ -76,25 +78,28 @@ test: benches
 
 # ------------------------------------------------------------------------------
 # Coverage: RTL lines, branches and cover points over the test list (outside
-# CI). Points outside rtl/ are dropped by the report, and waivers are read from
-# COV_WAIVERS with a reason on every line.
+# CI). Only the benches that hold RTL are run. The report drops points outside
+# rtl/ and reads waivers from COV_WAIVERS, each with its reason.
 # ------------------------------------------------------------------------------
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD    := $(BUILD)/cov
 COV_MIN      ?= 90
 COV_WAIVERS  := dv/tests/coverage_waivers.txt
-COV_BENCHES  := $(addprefix cov-,$(BENCHES))
+COV_RTL      := tb_top tb_det tb_interp tb_servo
+COV_BENCHES  := $(addprefix cov-,$(COV_RTL))
+COV_FLAGS    := --coverage-line --coverage-user dv/tb/coverage.vlt
 
 $(COV_BENCHES): cov-%:
 	@mkdir -p $(COV_BUILD)/sim/$*
-	$(VERILATOR) $(VL_SIM_FLAGS) --coverage-line --coverage-user --top-module $* -f $($*_F) \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_FLAGS) --top-module $* -f $($*_F) \
 	    -Mdir $(COV_BUILD)/sim/$* -o V$* > $(COV_BUILD)/sim/$*/build.log 2>&1 \
 	    || { tail -40 $(COV_BUILD)/sim/$*/build.log; exit 1; }
 
 coverage: $(COV_BENCHES)
 	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/tests_failed; mkdir -p $(COV_BUILD)/data
 	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
-	    --build $(COV_BUILD)/sim --jobs $(JOBS) --coverage $(COV_BUILD)/data \
+	    --build $(COV_BUILD)/sim --jobs $(JOBS) --only $(subst $(space),$(comma),$(COV_RTL)) \
+	    --coverage $(COV_BUILD)/data \
 	    || touch $(COV_BUILD)/tests_failed
 	$(MAKE) --no-print-directory coverage-report
 	@! test -e $(COV_BUILD)/tests_failed || { echo "coverage: listed tests failed"; exit 1; }

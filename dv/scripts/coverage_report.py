@@ -131,7 +131,7 @@ def main():
         if kind != "branch" and count == 0:
             missed_cover.append(f"{source}:{line} {label}")
 
-    print(f"{'unit':<10} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'cover':>7}")
+    print(f"{'unit':<10} {'lines':^13} {'%':>6} {'branches':^13} {'%':>6} {'cover':^7}")
     total = [0] * 6
     for unit in sorted(stats):
         row = stats[unit]
@@ -148,21 +148,26 @@ def main():
     )
 
     # Uncovered blocks, largest first within each unit
-    gaps = collections.defaultdict(list)
-    by_file = collections.defaultdict(set)
-    for (source, number), hit in line_hit.items():
-        if not hit:
-            by_file[source].add(number)
+    missed = collections.defaultdict(lambda: collections.defaultdict(set))
     for key, count in points.items():
-        if key[3] == "branch" and count == 0 and not waived(waivers, key[0], key[1]):
-            by_file[key[0]].add(key[1])
-    for source, numbers in by_file.items():
+        source, line, _, kind, label = key
+        if count or kind == "user" or waived(waivers, source, line):
+            continue
+        for number in spans[key] if kind == "line" else [line]:
+            if kind == "branch" or not line_hit[(source, number)]:
+                missed[source][number].add(label if kind == "branch" else "block")
+    gaps = collections.defaultdict(list)
+    for source, numbers in missed.items():
         for low, high in ranges(numbers):
-            gaps[unit_of(source)].append((high - low + 1, source, low, high))
+            labels = set().union(*(numbers[n] for n in range(low, high + 1) if n in numbers))
+            gaps[unit_of(source)].append((high - low + 1, source, low, high, labels))
     report = []
     for unit in sorted(gaps):
-        for size, source, low, high in sorted(gaps[unit], key=lambda g: (-g[0], g[1], g[2])):
-            report.append(f"{unit:<10} {source}:{low}-{high} ({size} lines)")
+        for size, source, low, high, labels in sorted(
+            gaps[unit], key=lambda g: (-g[0], g[1], g[2])
+        ):
+            where = f"{source}:{low}" + (f"-{high}" if high > low else "")
+            report.append(f"{unit:<10} {where:<42} {size:>3}  {','.join(sorted(labels))}")
     if args.uncovered:
         with open(args.uncovered, "w") as handle:
             handle.write("\n".join(report) + "\n")

@@ -73,13 +73,13 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--only", default="")
+    parser.add_argument("--only", default="", help="comma-separated benches")
     parser.add_argument("--coverage", default="", help="folder for coverage data files")
     args = parser.parse_args()
 
     entries = read_list(args.list)
     if args.only:
-        entries = [e for e in entries if e[0] == args.only]
+        entries = [e for e in entries if e[0] in args.only.split(",")]
     known = read_known(args.known)
     log_dir = os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)

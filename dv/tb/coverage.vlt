@@ -1,0 +1,7 @@
+// =============================================================================
+// coverage.vlt : keep coverage points out of testbench and model code
+// =============================================================================
+
+`verilator_config
+
+coverage_off -file "dv/*"
