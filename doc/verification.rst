@@ -442,6 +442,125 @@ and 15 the loop loses 66 of 158 and 168 of 314 sectors in the same way. The
 2-million-bit runs in closed loops also stop on a beat that differs from the
 model after 25 to 310 sectors, with adaptation on or off.
 
+Coverage
+========
+
+``make coverage`` builds the benches that hold RTL (``tb_top``, ``tb_det``,
+``tb_interp`` and ``tb_servo``) with Verilator line, branch and user
+coverage, runs their tests from ``dv/tests/tests.txt`` with one coverage file
+a test, merges the files with ``verilator_coverage`` and prints the figures
+of every RTL folder. Testbench and model code carry no coverage points
+(``dv/tb/coverage.vlt``), and the report counts only files under ``rtl/``. A
+line is hit when every block that holds it was reached in at least one
+instance. Verilator places points on statements in procedural blocks and
+functions, so continuous assignments carry none, and the arms of a ``case``
+count as lines and not as branches. A failing test stops before it writes
+its coverage file and adds nothing to the figures.
+
+The target fails when line or branch coverage of the RTL is below 90 %, when
+a cover point in the RTL is never hit, when a listed test fails, or when the
+data cannot be read. Waivers are kept in ``dv/tests/coverage_waivers.txt``
+as a file, a line range and a reason. They cover functions that are
+evaluated only at elaboration, the failure return of an elaboration check,
+and an illegal state code.
+
+The figures of the last run, with the waivers applied, are given in the
+following table. Without the waivers the totals are 92.1 % of lines and
+95.6 % of branches. The run takes about 7.5 minutes with two jobs, of which
+6.3 minutes are spent building.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Folder
+     - Lines
+     - Branches
+     - Cover points
+   * - ``common``
+     - 15 of 15 (100 %)
+     - 26 of 26 (100 %)
+     - none
+   * - ``det``
+     - 159 of 159 (100 %)
+     - 93 of 96 (96.9 %)
+     - none
+   * - ``eq``
+     - 81 of 85 (95.3 %)
+     - 24 of 24 (100 %)
+     - none
+   * - ``frontend``
+     - 39 of 47 (83.0 %)
+     - 29 of 32 (90.6 %)
+     - 2 of 2
+   * - ``interp``
+     - 56 of 58 (96.6 %)
+     - 18 of 18 (100 %)
+     - none
+   * - ``regs``
+     - 280 of 286 (97.9 %)
+     - 72 of 72 (100 %)
+     - none
+   * - ``seq``
+     - 575 of 605 (95.0 %)
+     - 385 of 408 (94.4 %)
+     - none
+   * - ``servo``
+     - 149 of 151 (98.7 %)
+     - 58 of 60 (96.7 %)
+     - none
+   * - ``timing``
+     - 120 of 136 (88.2 %)
+     - 76 of 78 (97.4 %)
+     - 2 of 4
+   * - ``nrc_top.sv``
+     - 24 of 24 (100 %)
+     - 2 of 2 (100 %)
+     - none
+   * - Total
+     - 1498 of 1566 (95.7 %)
+     - 783 of 816 (96.0 %)
+     - 4 of 6
+
+Most of the lines missed are saturation arms that no test drives (the
+frequency and step limits of the loop filter, the DC and gain accumulators of
+the front end, the equalizer's live taps and the interpolator output). The
+report writes every uncovered range, largest first, to ``uncovered.txt`` in
+the build folder.
+
+No row of the test plan names a cover point. The RTL holds the six ``NRC_COVER``
+points listed in the following table, and the testbench has no covergroups
+or cover properties of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Cover point
+     - Module
+     - Hits in the last run
+   * - ``DelayGrows_C``
+     - ``nrc_delay_line``
+     - 150
+   * - ``DelayShrinks_C``
+     - ``nrc_delay_line``
+     - 70
+   * - ``LoadTaken_C``
+     - ``nrc_nco``
+     - 850
+   * - ``FullWord_C``
+     - ``nrc_nco``
+     - 55576
+   * - ``GainErrSaturates_C``
+     - ``nrc_timing_loop``
+     - 0
+   * - ``LockSumSaturates_C``
+     - ``nrc_timing_loop``
+     - 0
+
+The two saturation points of the timing loop are never hit, so the last run
+fails although both totals are above 90 %.
+
 Mutants
 =======
 

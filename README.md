@@ -51,6 +51,7 @@ Python 3.11 with NumPy and GNU make.
 | `make test` | Builds the benches and runs `dv/tests/tests.txt` |
 | `make formal` | SymbiYosys proof of bit conservation through the compactor |
 | `make mutants` | Runs the mutants of the enabled units |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the test list (about 8 minutes, outside CI) |
 | `make ci` | Lint, elaboration, tests, formal and mutants; this is the test command that CI runs |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole design (about 40 minutes, outside CI) |
 
