@@ -460,7 +460,7 @@ its coverage file and adds nothing to the figures.
 The target fails when line or branch coverage of the RTL is below 90 %, when
 a cover point in the RTL is never hit, when a listed test fails, or when the
 data cannot be read. Waivers are kept in ``dv/tests/coverage_waivers.txt``
-as a file, a line range and a reason. They cover functions that are
+as a file, a line range, an optional arm and a reason. They cover functions that are
 evaluated only at elaboration, the failure return of an elaboration check,
 and an illegal state code.
 
@@ -495,7 +495,7 @@ following table. Without the waivers the totals are 92.1 % of lines and
      - 2 of 2
    * - ``interp``
      - 56 of 58 (96.6 %)
-     - 18 of 18 (100 %)
+     - 19 of 19 (100 %)
      - none
    * - ``regs``
      - 280 of 286 (97.9 %)
@@ -519,7 +519,7 @@ following table. Without the waivers the totals are 92.1 % of lines and
      - none
    * - Total
      - 1498 of 1566 (95.7 %)
-     - 783 of 816 (96.0 %)
+     - 784 of 817 (96.0 %)
      - 4 of 6
 
 Most of the lines missed are saturation arms that no test drives (the

@@ -9,7 +9,7 @@ import re
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-WAIVER = re.compile(r"^(rtl/\S+)\s+(\d+)(?:-(\d+))?\s*:\s*(\S.*)$")
+WAIVER = re.compile(r"^(rtl/\S+)\s+(\d+)(?:-(\d+))?(?:\s+([a-z_]+))?\s*:\s*(\S.*)$")
 
 
 def unit_of(path):
@@ -63,14 +63,17 @@ def read_waivers(path):
                 continue
             match = WAIVER.match(line)
             if not match:
-                raise ValueError(f"{path}:{number}: expected 'rtl/file lines : reason'")
+                raise ValueError(f"{path}:{number}: expected 'rtl/file lines [arm] : reason'")
             first = int(match.group(2))
-            waivers.append((match.group(1), first, int(match.group(3) or first)))
+            waivers.append((match.group(1), first, int(match.group(3) or first), match.group(4)))
     return waivers
 
 
-def waived(waivers, source, line):
-    return any(source == w[0] and w[1] <= line <= w[2] for w in waivers)
+def waived(waivers, key):
+    source, line, _, _, label = key
+    return any(
+        source == w[0] and w[1] <= line <= w[2] and w[3] in (None, label) for w in waivers
+    )
 
 
 def ranges(numbers):
@@ -110,7 +113,7 @@ def main():
     line_hit = {}
     for key, count in points.items():
         source, line, _, kind, _ = key
-        if kind != "line" or waived(waivers, source, line):
+        if kind != "line" or waived(waivers, key):
             continue
         for number in spans[key]:
             previous = line_hit.get((source, number), True)
@@ -123,7 +126,7 @@ def main():
     missed_cover = []
     for key, count in points.items():
         source, line, _, kind, label = key
-        if kind == "line" or waived(waivers, source, line):
+        if kind == "line" or waived(waivers, key):
             continue
         column = 2 if kind == "branch" else 4
         stats[unit_of(source)][column] += count > 0
@@ -151,7 +154,7 @@ def main():
     missed = collections.defaultdict(lambda: collections.defaultdict(set))
     for key, count in points.items():
         source, line, _, kind, label = key
-        if count or kind == "user" or waived(waivers, source, line):
+        if count or kind == "user" or waived(waivers, key):
             continue
         for number in spans[key] if kind == "line" else [line]:
             if kind == "branch" or not line_hit[(source, number)]:
