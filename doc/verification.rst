@@ -460,9 +460,9 @@ its coverage file and adds nothing to the figures.
 The target fails when line or branch coverage of the RTL is below 90 %, when
 a cover point in the RTL is never hit, when a listed test fails, or when the
 data cannot be read. Waivers are kept in ``dv/tests/coverage_waivers.txt``
-as a file, a line range, an optional arm and a reason. They cover functions that are
-evaluated only at elaboration, the failure return of an elaboration check,
-and an illegal state code.
+as a file, a line range, an optional arm and a reason. They cover functions
+that are evaluated only at elaboration, the failure return of an elaboration
+check, and an illegal state code.
 
 The figures of the last run, with the waivers applied, are given in the
 following table. Without the waivers the totals are 92.1 % of lines and
@@ -527,6 +527,12 @@ frequency and step limits of the loop filter, the DC and gain accumulators of
 the front end, the equalizer's live taps and the interpolator output). The
 report writes every uncovered range, largest first, to ``uncovered.txt`` in
 the build folder.
+
+Note that Verilator 5.052 never counts the arm of an ``if`` that ends in
+``return``. Eleven such arms in functions are reported as missed even where
+they are taken, for example the zero-delay arm of ``entry_at`` in the delay
+line, which is taken whenever the delay is zero, as it is after a reset. The
+figures count them as missed.
 
 No row of the test plan names a cover point. The RTL holds the six ``NRC_COVER``
 points listed in the following table, and the testbench has no covergroups
