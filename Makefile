@@ -28,10 +28,13 @@ VL_SIM_FLAGS  := --binary --timing --assert --x-initial unique --x-assign unique
                  -j $(JOBS) -CFLAGS $(OPT)
 
 TEST_LIST     := dv/tests/tests.txt
+comma         := ,
+space         := $(subst ,, )
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt formal-servo-gate \
-        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1
+        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1 \
+        coverage coverage-report
 
 all: lint elab test
 
@@ -72,6 +75,41 @@ $(BENCHES):
 test: benches
 	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
 	    --build $(BUILD)/sim --jobs $(JOBS)
+
+# ------------------------------------------------------------------------------
+# Coverage: RTL lines, branches and cover points over the test list (outside
+# CI). Only the benches that hold RTL are run. The report drops points outside
+# rtl/ and reads waivers from COV_WAIVERS, each with its reason.
+# ------------------------------------------------------------------------------
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD    := $(BUILD)/cov
+COV_MIN      ?= 90
+COV_WAIVERS  := dv/tests/coverage_waivers.txt
+COV_RTL      := tb_top tb_det tb_interp tb_servo
+COV_BENCHES  := $(addprefix cov-,$(COV_RTL))
+COV_FLAGS    := --coverage-line --coverage-user dv/tb/coverage.vlt
+
+$(COV_BENCHES): cov-%:
+	@mkdir -p $(COV_BUILD)/sim/$*
+	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_FLAGS) --top-module $* -f $($*_F) \
+	    -Mdir $(COV_BUILD)/sim/$* -o V$* > $(COV_BUILD)/sim/$*/build.log 2>&1 \
+	    || { tail -40 $(COV_BUILD)/sim/$*/build.log; exit 1; }
+
+coverage: $(COV_BENCHES)
+	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/tests_failed; mkdir -p $(COV_BUILD)/data
+	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
+	    --build $(COV_BUILD)/sim --jobs $(JOBS) --only $(subst $(space),$(comma),$(COV_RTL)) \
+	    --coverage $(COV_BUILD)/data \
+	    || touch $(COV_BUILD)/tests_failed
+	$(MAKE) --no-print-directory coverage-report
+	@! test -e $(COV_BUILD)/tests_failed || { echo "coverage: listed tests failed"; exit 1; }
+
+coverage-report:
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 \
+	    $(COV_BUILD)/merged.dat > /dev/null
+	$(PYTHON) dv/scripts/coverage_report.py $(COV_BUILD)/merged.dat \
+	    --waivers $(COV_WAIVERS) --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
 
 # ------------------------------------------------------------------------------
 # Formal: compactor bit conservation at two lanes, the skid buffer, the LMS
