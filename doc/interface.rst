@@ -1031,8 +1031,12 @@ Latency
 
 With TREADY high, every data bit appears on the data stream within 64 words
 of the word that holds its sampling instant, in every zone and in both parts
-of a split sector. The sampling
-instant of bit *j* produced by word *w* is ``p_k`` of that word.
+of a split sector, when the zone table holds its reset values. The sampling
+instant of bit *j* produced by word *w* is ``p_k`` of that word. A larger
+DELAY adds its words to the latency, and so does a sector read with the
+delay of the previous zone because the read gate was low for fewer than 12
+words before it (section `Delay line`_), which adds the difference of the
+two delays.
 
 Registers
 =========

@@ -25,6 +25,8 @@ class nrc_scoreboard;
   bit            model_off;
   bit            allow_overflow;
   bit            check_latency;
+  // words a sector read with the previous zone's larger delay may add
+  int            latency_allowance;
   int            zone;
 
   // delivered packets
@@ -116,7 +118,7 @@ class nrc_scoreboard;
         int latency = int'(got.word - want.word[lane]);
         if (check_latency) begin
           if (!latency_max.exists(zone) || latency > latency_max[zone]) latency_max[zone] = latency;
-          if (latency > LatencyLimit)
+          if (latency > LatencyLimit + latency_allowance)
             fail_test($sformatf("beat %0d lane %0d: latency %0d", beats_compared, lane, latency));
         end
       end

@@ -385,6 +385,8 @@ class nrc_test_delay_change extends nrc_acq_test;
     first  = random_sector(random_offset(0.004), sector_bits);
     second = plan_in_zone(to_zone, random_offset(0.004), sector_bits);
     schedule_pair(first, second, gap);
+    env.scoreboard.latency_allowance = (expected > delay_of(to_zone)) ?
+        expected - delay_of(to_zone) : 0;
 
     zone = to_zone;
     samples_per_bit = zone_samples_per_bit(to_zone);
@@ -400,6 +402,7 @@ class nrc_test_delay_change extends nrc_acq_test;
     check_sector(second, {what, ", second"}, 0, load);
     check_load_word(second, load, to_zone, {what, ", second"}, expected);
     check_delay(expected, what);
+    env.scoreboard.latency_allowance = 0;
   endtask
 
   // A DELAY write during a sector applies from the next start.
