@@ -144,7 +144,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - Test
    * - Sectors in every zone, bits exact, latency on every bit
      - ``tb_top preset_zones`` (preset phase), ``tb_top uc1_random``
-       (acquisition over zones, offsets and phases; failing, known issue)
+       (acquisition over zones, offsets and phases), ``make accept-uc1``
+       (1,000 sectors, failures listed in the README)
    * - Eight outputs in one word and seven in the next
      - ``tb_top preset_top_rate_8_7``, ``tb_interp eight_seven``
    * - Noiseless target-shaped input detected exactly
@@ -194,46 +195,44 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Preamble phase at exactly half a bit
      - ``tb_top half_bit_phase``
    * - Read gate dropped and raised in acquisition
-     - ``tb_top gate_drop_acquire`` (failing, known issue)
+     - ``tb_top gate_drop_acquire``
    * - Split sectors with the wedge at random data positions
      - ``tb_top split_sector`` (zones up to 10), ``tb_top split_top``
-       (zones 11 to 15, 128-bit resync preamble, latency on every bit;
-       failing, known issue)
+       (zones 11 to 15, 128-bit resync preamble, latency on every bit)
    * - Split sector ended in the wedge by a read-gate fall, or by a servo
        gate high until the read gate falls
-     - ``tb_top split_edges`` (failing, known issue)
+     - ``tb_top split_edges``
    * - Sync miss ended by a read-gate fall just after the whole window
      - ``tb_top sync_miss_late_fall``
    * - Held frequency at a load: sectors at +0.4 % and -0.4 % (both orders)
        with a wedge between them replace it, sectors at +0.1 % and +0.12 %
        keep it, in zones 0 and 15
-     - ``tb_top two_sectors_offset`` (failing, known issue)
+     - ``tb_top two_sectors_offset``
    * - Delay line: back-to-back sectors across zones of different DELAY at
        the 12-word gap in both directions and one word short, DELAY written
        during a sector
      - ``tb_top delay_change`` (failing, known issue)
    * - Zone changes between zones 0 and 15 in both directions, then a sector
-     - ``tb_top zone_extremes`` (failing, known issue)
+     - ``tb_top zone_extremes``
    * - Read gate dropped and raised while the delay line still holds the
        attempt, in Search and between the find and the load
      - ``tb_top gate_drop_line`` (failing, known issue)
    * - Missing preamble, loss of lock
-     - ``tb_top no_preamble`` (failing, known issue), ``tb_top loss_of_lock``
+     - ``tb_top no_preamble``, ``tb_top loss_of_lock``
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
        zones 15 and 8, load before preamble bit 120 at the top rate
-     - ``tb_top gate_sweep`` (failing, known issue)
+     - ``tb_top gate_sweep``
    * - Load position at the earliest and latest gate, and worst latency, in
        every zone
-     - ``tb_top load_survey`` (prints ``load_survey`` lines; failing, known
-       issue)
+     - ``tb_top load_survey`` (prints ``load_survey`` lines)
    * - Loop response in the top and bottom zones against the model
      - ``tb_top loop_response``
    * - Acquisition statistics at the top and bottom rates
-     - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; failing, known
-       issue)
+     - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; ``+acq_count=256``
+       for 256 attempts a point)
    * - Detection floor with the preset phase at 26 dB
-     - ``tb_top floor_preset`` (PR4 taps failing, known issue; EPR4 taps
-       with ``+case=eq_epr4_d20.txt``)
+     - ``tb_top floor_preset`` (PR4 taps, which leave a floor of about
+       6e-5 in zone 0; EPR4 taps with ``+case=eq_epr4_d20.txt``, none)
    * - Timing jitter in Track of 5 % of a bit rms or less, at 26 and 20 dB
      - ``tb_top track_jitter`` (prints ``JITTER`` lines; failing at 20 dB,
        known issue)
@@ -262,7 +261,7 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        error of the designed taps, held taps never moving
      - ``tb_top lms_converge``
    * - Required phase of a start from adapted taps
-     - ``tb_top lms_start_phase`` (failing, known issue)
+     - ``tb_top lms_start_phase``
    * - Tap writes and reads while the taps adapt, a write winning over an
        update on its edge
      - ``tb_top lms_write_race``
