@@ -88,14 +88,16 @@ module tb_top;
   assign in_access = tb_if.psel && tb_if.penable;
   assign stalled   = in_access && !tb_if.pready;
 
-  // Checks start one edge into the first reset. A flop whose reset input is
-  // already low at time zero sees no edge and takes its reset value only at
-  // the first clock edge.
+  // Checks start one edge into the first reset, counted in their own clock
+  // domain. A flop whose reset input is already low at time zero sees no edge
+  // and takes its reset value only at the first clock edge.
   logic reset_applied = 1'b0;
+  logic apb_reset_applied = 1'b0;
   logic stream_off;
   logic bus_off;
 
   always @(posedge clk) if (!tb_if.rst_n) reset_applied <= 1'b1;
+  always @(posedge pclk) if (!tb_if.preset_n) apb_reset_applied <= 1'b1;
 
   // APB checks stay off for two pclk rises after preset_ni was last low,
   // because the driver drops an access that a short pulse abandoned.
@@ -176,7 +178,7 @@ module tb_top;
   else fail_test("servo TDATA changed while TREADY was low");
 
   IrqIdle_A :
-  assert property (@(posedge pclk) disable iff (!reset_applied) !irq_allowed |-> !tb_if.irq)
+  assert property (@(posedge pclk) disable iff (!apb_reset_applied) !irq_allowed |-> !tb_if.irq)
   else fail_test("irq_o is high with every interrupt disabled");
 
   // ===========================================================================
