@@ -70,10 +70,10 @@ Each figure names the make target that measured it.
 | ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop, zone 0 at 64) | `make test` (`preset_zones`, `uc1_random`) |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 11 to 21 words with the reset delays of 2 to 12, 14 in zone 0 (DELAY 5); above 10 words in every zone | `make test` (`loop_response`) |
-| Use case one, 26 dB, all zones, ±0.4 %, random phase and gate | every bit once and correct | 4 seeds of 32 sectors pass; UC1_1000 | `make test`, `make accept-uc1` |
-| Acquisition failures, 26 dB | under 1 in 1,000 | ACQ256 | `make test` (`acq_stats +acq_count=256`) |
-| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.019 bit and 0.031 % (zone 0), 0.021 bit and 0.036 % (zone 15) | `make test` (`acq_stats`) |
-| Acquisition at 20 dB, 32 attempts a point | reported | 10 failed (zone 0), 1 failed (zone 15); 0.044 bit and 0.070 %, 0.020 bit and 0.046 % rms | `make test` (`acq_stats`) |
+| Use case one, 26 dB, all zones, ±0.4 %, random phase and gate | every bit once and correct | 4 seeds of 32 sectors pass; 8 and 6 of 1,000 sectors fail (seeds 1 and 2) | `make test`, `make accept-uc1` |
+| Acquisition failures, 26 dB | under 1 in 1,000 | 1 of 256 (zone 0), 0 of 256 (zone 15) | `make test` (`acq_stats +acq_count=256`) |
+| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.037 % (zone 0), 0.023 bit and 0.033 % (zone 15) | `make test` (`acq_stats +acq_count=256`) |
+| Acquisition at 20 dB, 256 attempts a point | reported | 90 failed (zone 0, 7 of them with no load), 14 failed (zone 15); 0.047 bit and 0.074 %, 0.031 bit and 0.059 % rms | `make test` (`acq_stats +acq_count=256`) |
 | Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.75 %, 1.71 %, 1.27 % (zones 0, 7, 15); 20 dB: 2.2 % in zone 7, slips in zones 0 and 15 | `make test` (`track_jitter`) |
 | BER against the floating-point receiver, 20 dB, preset phase, adaptation on | 1.3 times or less | 1.07 (zone 0), 1.22 (zone 7), 1.38 (zone 15) over 2 million bits | `make accept-ber BER_ARGS=+preset` |
 | BER with the closed loops, 20 dB | 1.3 times or less | 11.5 (zone 0, the loop does not hold lock) | `make test` (`ber_point 2`) |
@@ -100,8 +100,8 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | KNOWN_UC1 |
-| Acquisition at 26 dB | KNOWN_ACQ |
+| Use case one acceptance | `make accept-uc1` fails 8 and 6 of 1,000 sectors on seeds 1 and 2. Every failed sector slips after a load that left 0.11 to 0.15 % of frequency error, beyond the loop's pull-in, and most had a gate that rose before the preamble (next two rows) |
+| Acquisition at 26 dB | `acq_stats +acq_count=256` fails 1 of 256 attempts in zone 0, against under 1 in 1,000, for the same reason |
 | Loop gain range | The integral gain is at its largest code in most zones, so the loop pulls in only about 0.10 % (zone 0) to 0.14 % of frequency error after a load. Exponents that shift left would reach a damping of 1.0 and cut zone-0 slips of replayed loads from 20 to 3 in 256 (`dv/scripts/loop_gains.py --replay`); this needs a change to the specification |
 | First window of a search | A gate that rises a few bits before the preamble puts the preamble's start into the first window, whose angle tilts the fit (about +0.03 % of frequency error in zone 0). Leaving that window out of the fit needs a change to the specification |
 | 20 dB operation | `track_jitter` slips in zones 0 and 15 and `ber_point 2` loses lock at 20 dB; the 20 dB figures are reported, as the specification asks, and the closed-loop BER target is not met |
