@@ -21,7 +21,16 @@ class nrc_model_attempt;
   int            tolerance;
   longint        win_lo;
   longint        win_hi;
+
+  // zone fields latched at the start, the step already clamped
   int            zone            = 0;
+  int unsigned   zone_step;
+  logic   [31:0] zone_cfg;
+  int unsigned   tone_inc;
+  logic   [31:0] acq_gains;
+  logic   [31:0] trk_gains;
+  int unsigned   pre_thresh;
+  int unsigned   tone_target;
 
   // A split at or beyond the sector length never opens, so the sector is one part.
   function longint first_part_bits();
@@ -35,6 +44,31 @@ class nrc_model_attempt;
 
   function int part_now();
     return (resume >= 0) ? 1 : 0;
+  endfunction
+
+  function logic [7:0] vga();
+    return zone_cfg[7:0];
+  endfunction
+
+  function int window_size();
+    return zone_cfg[8] ? 32 : 16;
+  endfunction
+
+  // A window count below two acts as two.
+  function int start_windows();
+    return (zone_cfg[15:12] < 2) ? 2 : int'(zone_cfg[15:12]);
+  endfunction
+
+  function int resume_windows();
+    return (zone_cfg[19:16] < 2) ? 2 : int'(zone_cfg[19:16]);
+  endfunction
+
+  function int delay();
+    return (zone_cfg[27:24] > DelayMax) ? DelayMax : int'(zone_cfg[27:24]);
+  endfunction
+
+  function logic [31:0] gains(int state);
+    return (state == StateAcquire) ? acq_gains : trk_gains;
   endfunction
 
 endclass
@@ -134,8 +168,6 @@ class nrc_model;
   bit                      held_read_gate;
   bit                      held_servo_gate;
   nrc_model_attempt        held_owner;
-  int                      last_zone;
-  int                      held_zone;
 
   // ---------------------------------------------------------------------------
   // Equalizer, slicer and detector
@@ -202,7 +234,6 @@ class nrc_model;
   int                      acq_state;
   nrc_model_attempt        current;
   bit                      current_held;
-  int                      slot_zone;
 
   // changes that apply after the NCO has used the old values
   bit                      base_pending;
@@ -351,8 +382,6 @@ class nrc_model;
     held_count = 0;
     last_state = StateIdle;
     held_state = StateIdle;
-    last_zone = 0;
-    held_zone = 0;
 
     eq = new();
     adapt = new();
@@ -398,7 +427,6 @@ class nrc_model;
 
     acq_state = StateIdle;
     current_held = 0;
-    slot_zone = 0;
     base_pending = 0;
     freq_set_pending = 0;
     freq_next = 0;
@@ -631,21 +659,14 @@ class nrc_model;
   // ---------------------------------------------------------------------------
   // Fields
   // ---------------------------------------------------------------------------
-  // A zone of -1 is the one that CTRL.ZONE selects now. An attempt passes
-  // the zone it latched at its start.
-  function logic [31:0] zone_field(int unsigned first, int zone = -1);
-    if (zone < 0) zone = int'(regs[AddrCtrl][3:0]);
-    return regs[zone_addr(first, zone)];
+  // fields of the zone that CTRL.ZONE selects now
+  function logic [31:0] zone_field(int unsigned first);
+    return regs[zone_addr(first, int'(regs[AddrCtrl][3:0]))];
   endfunction
 
-  function logic [7:0] zone_vga(int zone = -1);
-    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
+  function logic [7:0] zone_vga();
+    logic [31:0] cfg = zone_field(AddrZoneCfg);
     return cfg[7:0];
-  endfunction
-
-  function int window_size_now(int zone = -1);
-    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
-    return cfg[8] ? 32 : 16;
   endfunction
 
   function bit preset_mode();
@@ -656,28 +677,16 @@ class nrc_model;
     return regs[AddrCtrl][7];
   endfunction
 
-  function int unsigned zone_step(int zone = -1);
-    return clamp_step(zone_field(AddrZoneStep, zone) & 32'h00FF_FFFF);
-  endfunction
-
-  static function int clamp_windows(int count);
-    return (count < 2) ? 2 : count;
-  endfunction
-
-  function int start_windows(int zone = -1);
-    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
-    return clamp_windows(int'(cfg[15:12]));
-  endfunction
-
-  function int resume_windows(int zone = -1);
-    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
-    return clamp_windows(int'(cfg[19:16]));
-  endfunction
-
-  function int zone_delay(int zone = -1);
-    logic [31:0] cfg = zone_field(AddrZoneCfg, zone);
-    int delay = int'(cfg[27:24]);
-    return (delay > DelayMax) ? DelayMax : delay;
+  // Every zone field an attempt uses, as it stands when the attempt starts
+  function void latch_zone(nrc_model_attempt attempt);
+    attempt.zone        = int'(regs[AddrCtrl][3:0]);
+    attempt.zone_step   = clamp_step(zone_field(AddrZoneStep) & 32'h00FF_FFFF);
+    attempt.zone_cfg    = zone_field(AddrZoneCfg);
+    attempt.tone_inc    = zone_field(AddrZoneTone) & 32'h00FF_FFFF;
+    attempt.acq_gains   = zone_field(AddrZoneAcq);
+    attempt.trk_gains   = zone_field(AddrZoneTrk);
+    attempt.pre_thresh  = zone_field(AddrZoneThresh) & 32'h00FF_FFFF;
+    attempt.tone_target = zone_field(AddrZoneTarget) & 32'h00FF_FFFF;
   endfunction
 
   // Taps as they stand after edge w. Updates landing later are not applied
@@ -901,7 +910,7 @@ class nrc_model;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
-      begin_search(w, resume_windows(acq_attempt.zone));
+      begin_search(w, acq_attempt.resume_windows());
     end
   endfunction
 
@@ -929,24 +938,24 @@ class nrc_model;
     attempt.tolerance = int'(sync[13:8]);
     attempt.win_lo = regs[AddrSyncWin][15:0];
     attempt.win_hi = regs[AddrSyncWin][31:16];
-    attempt.zone = int'(ctrl[3:0]);
+    latch_zone(attempt);
 
     acq_attempt = attempt;
     acq_wedge = 0;
     acq_suspended = 0;
     acq_timed_out = 0;
     searching = 0;
-    if (low_run >= DelayMax) delay_used = zone_delay(attempt.zone);
+    if (low_run >= DelayMax) delay_used = attempt.delay();
 
     start_held = freq_valid && !ctrl[5];
     gain_load_pending = !start_held;
-    start_vga = zone_vga(attempt.zone);
+    start_vga = attempt.vga();
     event_item = schedule(w + delay_used, SlotStart, attempt);
     event_item.preset = ctrl[4];
     event_item.start_held = start_held;
     if (ctrl[4]) return;
 
-    begin_search(w, start_windows(attempt.zone));
+    begin_search(w, attempt.start_windows());
     target_now(f);
     taps_at(w, g);
     required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
@@ -972,10 +981,7 @@ class nrc_model;
   endfunction
 
   function void correlate(longint w);
-    int          zone = acq_attempt.zone;
-    int unsigned tone_inc = zone_field(AddrZoneTone, zone) & 32'h00FF_FFFF;
-    int          size = window_size_now(zone);
-    int unsigned thresh = zone_field(AddrZoneThresh, zone) & 32'h00FF_FFFF;
+    int unsigned tone_inc = acq_attempt.tone_inc;
     longint      y_re;
     longint      y_im;
     longint      magnitude;
@@ -984,7 +990,7 @@ class nrc_model;
     int          timeout;
 
     if (8 * w < search_sample) return;
-    if (window_fill == 0) window_size = size;
+    if (window_fill == 0) window_size = acq_attempt.window_size();
     for (int k = 0; k < 8; k++) begin
       longint n = 8 * w + k;
       int     xd = 4 * samples_captured[k] - (dc_back[1] >>> 8);
@@ -1001,7 +1007,7 @@ class nrc_model;
     nrc_ref_acq::remove_image(window_re, window_im, image_re, image_im, window_size, y_re, y_im);
     nrc_ref_acq::cordic(y_re, y_im, magnitude, psi);
     windows_done++;
-    hit  = magnitude >= thresh;
+    hit  = magnitude >= acq_attempt.pre_thresh;
     hits = hit ? hits + 1 : 0;
     psi_history.push_back(psi);
     first_history.push_back(8 * w + 8 - window_size);
@@ -1012,7 +1018,7 @@ class nrc_model;
     magnitude_last = int'(magnitude);
     if (hit) begin
       logic [31:0] agc = regs[AddrAgcGain];
-      longint target = zone_field(AddrZoneTarget, zone) & 32'h00FF_FFFF;
+      longint target = acq_attempt.tone_target;
       word_tone_hit[slot_of(w)] = 1;
       word_tone[slot_of(w)] =
           nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
@@ -1058,7 +1064,7 @@ class nrc_model;
     event_item.required = required;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
     event_item.freq_measured =
-        nrc_ref_acq::freq_add(zone_step(acq_attempt.zone), event_item.sigma, window_size);
+        nrc_ref_acq::freq_add(acq_attempt.zone_step, event_item.sigma, window_size);
     searching = 0;
   endfunction
 
@@ -1104,10 +1110,9 @@ class nrc_model;
     held_read_gate = last_read_gate;
     held_servo_gate = last_servo_gate;
     held_owner = last_owner;
-    held_zone = last_zone;
 
     if (preset_load) begin
-      step_word = zone_step(current.zone);
+      step_word = current.zone_step;
       phase = int'((longint'(regs[AddrPhasePreset][15:0]) * step_word) >> 16);
       last_load_phase = phase;
     end else if (loop_load) begin
@@ -1123,7 +1128,6 @@ class nrc_model;
     last_read_gate = read_gate;
     last_servo_gate = servo_gate;
     last_owner = current;
-    last_zone = slot_zone;
     advance_nco();
 
     // integrator and base step seen by the next slot
@@ -1207,7 +1211,6 @@ class nrc_model;
     attempts.push_back(attempt);
     current = attempt;
     current_held = e.start_held;
-    slot_zone = attempt.zone;
     lock_count = 0;
     lock_sum = 0;
     lock_done = 0;
@@ -1222,7 +1225,7 @@ class nrc_model;
 
     acq_state = StateSearch;
     if (!e.start_held) begin
-      base_next = zone_step(attempt.zone);
+      base_next = attempt.zone_step;
       base_pending = 1;
       freq_set_pending = 1;
       freq_next = 0;
@@ -1235,7 +1238,7 @@ class nrc_model;
   // because their phase terms straddle the phase jump.
   function void do_load(nrc_slot_event e, longint t, longint first);
     nrc_load_t   load;
-    int unsigned zone = zone_step(current.zone);
+    int unsigned zone = current.zone_step;
     longint      held_offset = ((longint'(base) - longint'(zone)) <<< 8) + freq;
     longint      distance = held_offset - e.freq_measured;
     longint      tolerance = longint'(regs[AddrFreqTol][15:0]) <<< 8;
@@ -1332,7 +1335,7 @@ class nrc_model;
     // loop terms of the slot
     active = held_read_gate && !held_servo_gate
         && (held_state == StateAcquire || held_state == StateTrack);
-    gains = zone_field((held_state == StateAcquire) ? AddrZoneAcq : AddrZoneTrk, held_zone);
+    gains = active ? held_owner.gains(held_state) : '0;
     word_active[slot] = active;
     adapt_end(t, active && held_state == StateTrack);
     word_phase_sum[slot] = active ? phase_sum : 0;
