@@ -2795,6 +2795,154 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Zone fields written during an attempt
+  // ===========================================================================
+  // Preset mode in zone 2 with DELAY 4. STEP is written above the clamp one
+  // word after the first start word, before that attempt's start slot, so the
+  // first attempt loads the old step and the second one 0x900000.
+  task automatic check_latched_step();
+    localparam int unsigned Preset = 'h4000;
+    int unsigned            expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
+    longint                 slot;
+
+    start_medium();
+    model.reg_write('h004, 32'h0000_0412);
+    model.reg_write('h008, Preset);
+    model.reg_write('h144, 32'h0406_8080);
+    drive_medium(20, 0, 0);
+
+    for (int a = 0; a < 2; a++) begin
+      int unsigned phase = int'((longint'(Preset) * expected[a]) >> 16);
+      slot = driven + 4;
+      drive_medium(1, 1, 0);
+      if (a == 0) model.reg_write('h140, 32'h0095_0000);
+      drive_medium(40, 1, 0);
+      check(model.word_log[slot-1].state == StateIdle && model.word_log[slot].state == StatePreset,
+            $sformatf("latched step: attempt %0d does not start in slot %0d", a, slot));
+      check(model.word_log[slot].step == expected[a] && model.word_log[slot].phase == phase,
+            $sformatf("latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h", a,
+                      model.word_log[slot].step, model.word_log[slot].phase, expected[a], phase));
+      check(model.reg_read('h084) == expected[a] && model.reg_read('h098) == phase, $sformatf(
+            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h", a,
+            model.reg_read('h084), model.reg_read('h098)));
+      drive_medium(20, 0, 0);
+    end
+  endtask
+
+  // Zone 0 in loop mode with DELAY 4. One word after the start word of
+  // sector A, TONE_INC is zeroed, PRE_THRESH is set out of reach and both
+  // gain sets change. A must still load and read with the fields it latched.
+  // No window of sector B can reach the threshold, because a 16-sample
+  // window's magnitude stays below 2^21, so B ends with NO_PREAMBLE. Sector C, after TONE_INC and
+  // PRE_THRESH are restored, tracks with the new gains.
+  task automatic check_latched_search();
+    int unsigned step0 = nrc_model::zone_step_reset(0);
+    real period = zone_period(0);
+    logic [31:0] acq[2] = '{AcqGains, loop_gains(192, 0, 160, 0)};
+    logic [31:0] trk[2] = '{TrkGains, loop_gains(96, 0, 72, 0)};
+    int thresh = hit_threshold(16);
+    logic [31:0] tone;
+    longint start_a;
+    longint slot_b;
+    longint slot_c;
+    rc_track track;
+    nrc_load_t loads[$];
+    bit bits[$];
+    bit bad;
+    int cause;
+    int wrong_freq = 0;
+    int wrong_step = 0;
+    longint first_wrong = -1;
+    int terms_a = 0;
+    int terms_c = 0;
+
+    start_medium();
+    setup_loop(0, 0, 3, thresh, acq[0], trk[0], 4);
+    model.reg_write('h020, 600);
+    tone = model.reg_read('h108);
+
+    // sector A, fields rewritten in its Search
+    track = new(8.0 * (driven + 40) - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(600, 1);
+    track.write_data(40, 0);
+    track.to_time = track.time_of(128 + 16 + 640);
+    tracks.push_back(track);
+    drive_medium(40, 0, 0);
+    start_a = driven;
+    drive_medium(1, 1, 0);
+    model.reg_write('h108, 0);
+    model.reg_write('h114, 32'h00FF_FFFF);
+    model.reg_write('h10C, acq[1]);
+    model.reg_write('h110, trk[1]);
+    drive_medium(int'((128 + 16 + 640) * period / 8.0) - 1, 1, 0);
+
+    // sector B, held start with the new fields
+    slot_b = driven + 100 + 4;
+    read_sector(period, 100, 600, 1000);
+    drive_medium(100, 0, 0);
+    model.reg_write('h108, tone);
+    model.reg_write('h114, thresh);
+
+    // sector C, fresh start after the bad packet
+    slot_c = driven + 4;
+    read_sector(period, 0, 600, 640);
+    drive_medium(40, 0, 0);
+
+    loads = model.loads;
+    check(loads.size() == 2, $sformatf("latched search: %0d loads", loads.size()));
+    if (loads.size() != 2) return;
+    check(loads[0].slot > start_a && loads[0].slot < slot_b && loads[1].slot > slot_c, $sformatf(
+          "latched search: loads in slots %0d and %0d", loads[0].slot, loads[1].slot));
+    check(packets_in_model() == 3, $sformatf("latched search: %0d packets", packets_in_model()));
+    if (packets_in_model() != 3) return;
+    for (int p = 0; p < 3; p += 2) begin
+      int wrong = 0;
+      packet_bits(p, bits, bad, cause);
+      foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
+      check(!bad && bits.size() == 600 && wrong == 0, $sformatf(
+            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d", p, bits.size(), wrong,
+            cause));
+    end
+    check_timeout_packet(1, "latched search");
+    check(model.word_log[slot_c].state == StateSearch && model.word_log[slot_c].freq == 0,
+          $sformatf("latched search: sector C in state %0d with F %0d in slot %0d",
+                    model.word_log[slot_c].state, model.word_log[slot_c].freq, slot_c));
+
+    // F and the step from the sums, with the gains each slot's attempt
+    // latched and B at the zone step
+    for (longint t = loads[0].slot + 1; t < model.word_log.size(); t++) begin
+      int            set_f = (t - 8 >= slot_c) ? 1 : 0;
+      int            set_p = (t - 9 >= slot_c) ? 1 : 0;
+      nrc_word_obs_t entry = model.word_log[t];
+      longint        integral = loop_term(t - 8, acq[set_f], trk[set_f], 1);
+      longint        step = longint'(step0) + (model.word_log[t-1].freq >>> 8);
+      if (entry.read_gate && !entry.servo_gate)
+        step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
+      if (step < StepMin) step = StepMin;
+      if (step > StepMax) step = StepMax;
+      if (t - 8 < slot_b && integral != loop_term(t - 8, acq[1], trk[1], 1)) terms_a++;
+      if (t - 8 > slot_c && integral != loop_term(t - 8, acq[0], trk[0], 1)) terms_c++;
+      if (t != slot_b && t != slot_c && t != loads[1].slot
+          && longint'(entry.freq) != longint'(model.word_log[t-1].freq) + integral) begin
+        wrong_freq++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+      if (t != loads[1].slot && longint'(entry.step) != step) begin
+        wrong_step++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+    end
+    check(wrong_freq == 0 && wrong_step == 0, $sformatf(
+          "latched search: %0d slots with F and %0d with the step off the latched gains, first %0d",
+          wrong_freq, wrong_step, first_wrong));
+    check(terms_a > 20 && terms_c > 20, $sformatf(
+          "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a,
+          terms_c));
+  endtask
+
+  // ===========================================================================
   // Preset start after loop sectors
   // ===========================================================================
   // Two loop sectors leave a held load and B and F off the zone step. A
@@ -3158,6 +3306,8 @@ module tb_model;
       check_gain_loop();
       check_gain_limits();
       check_latched_zone();
+      check_latched_step();
+      check_latched_search();
       check_preset_start();
       check_meeting_events();
       check_start_taps();
