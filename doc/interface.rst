@@ -945,7 +945,8 @@ start, so a register write during an attempt applies to the next attempt.
 Every field of the zone selected at the start (ZONE_STEPz, ZONE_CFGz,
 ZONE_TONEz, ZONE_ACQz, ZONE_TRKz, ZONE_THRESHz and ZONE_TARGETz) is latched
 in the same way and used for the whole attempt, including its resume after a
-wedge. The VGA field that ``A`` follows while AGC is disabled is the
+wedge. The fields are taken as they stand after the capture edge of the
+start word, so a write applied at that edge is used by the attempt. The VGA field that ``A`` follows while AGC is disabled is the
 exception (section `Gain loop`_).
 The zone and PHASE_PRESET must be stable for two words before the read gate
 rises, because the start is held one word after a change to either.
