@@ -175,8 +175,8 @@ module nrc_regfile
   endfunction
 
   // Per-zone defaults: window counts and delays that keep the load ahead of
-  // the sync mark within the latency bound, and loop gains in register layout
-  // (KP, EP, KI, EI from bit 0)
+  // the sync mark within the latency bound, and the derived loop gains
+  // verilog_format: off
   localparam logic [WinCountWidth-1:0] ZoneWinCountReset [Zones] = '{
       4'd10, 4'd8, 4'd8, 4'd8,
       4'd8, 4'd7, 4'd7, 4'd7,
@@ -191,28 +191,29 @@ module nrc_regfile
       4'd11, 4'd11, 4'd12, 4'd12
   };
 
-  localparam logic [31:0] ZoneAcqGainReset [Zones] = '{
-      32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB,
-      32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7,
-      32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6,
-      32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185
+  localparam loop_gain_t ZoneAcqGainReset [Zones] = '{
+      '{'{8'd255, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd251, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd254, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd251, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd255, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd231, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd203, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd183, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd165, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd142, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd210, 5'd1}, '{8'd255, 5'd0}}, '{'{8'd230, 5'd1}, '{8'd255, 5'd0}},
+      '{'{8'd210, 5'd1}, '{8'd255, 5'd0}}, '{'{8'd188, 5'd1}, '{8'd255, 5'd0}},
+      '{'{8'd179, 5'd1}, '{8'd255, 5'd0}}, '{'{8'd133, 5'd1}, '{8'd219, 5'd0}}
   };
 
-  localparam logic [31:0] ZoneTrkGainReset [Zones] = '{
-      32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB,
-      32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192,
-      32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299,
-      32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285
+  localparam loop_gain_t ZoneTrkGainReset [Zones] = '{
+      '{'{8'd255, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd251, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd254, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd251, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd255, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd231, 5'd0}, '{8'd255, 5'd0}},
+      '{'{8'd203, 5'd0}, '{8'd255, 5'd0}}, '{'{8'd146, 5'd1}, '{8'd234, 5'd1}},
+      '{'{8'd220, 5'd2}, '{8'd144, 5'd0}}, '{'{8'd227, 5'd2}, '{8'd179, 5'd0}},
+      '{'{8'd140, 5'd2}, '{8'd153, 5'd0}}, '{'{8'd153, 5'd2}, '{8'd201, 5'd1}},
+      '{'{8'd168, 5'd2}, '{8'd135, 5'd1}}, '{'{8'd188, 5'd3}, '{8'd189, 5'd1}},
+      '{'{8'd179, 5'd3}, '{8'd180, 5'd1}}, '{'{8'd133, 5'd2}, '{8'd219, 5'd2}}
   };
+  // verilog_format: on
 
-  function automatic loop_gain_t gain_from_word(logic [31:0] word);
-    loop_gain_t gain;
-    gain.prop.mant  = word[7:0];
-    gain.prop.exp   = word[12:8];
-    gain.integ.mant = word[23:16];
-    gain.integ.exp  = word[28:24];
-    return gain;
-  endfunction
 
   // A quarter of the zone's bit rate, 2^22 (16 + z) / 32, needs no rounding
   function automatic zone_t zone_reset(int unsigned zone);
@@ -223,8 +224,8 @@ module nrc_regfile
     entry.res_count = WinCountWidth'(6);
     entry.delay     = ZoneDelayReset[zone];
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
-    entry.acq_gain  = gain_from_word(ZoneAcqGainReset[zone]);
-    entry.trk_gain  = gain_from_word(ZoneTrkGainReset[zone]);
+    entry.acq_gain  = ZoneAcqGainReset[zone];
+    entry.trk_gain  = ZoneTrkGainReset[zone];
     return entry;
   endfunction
 
