@@ -160,6 +160,16 @@ the start decision of the current slot off that path. ``B`` changes only at
 a start or a load, and a load comes at least four slots after the start of
 its search, so the value is the same.
 
+The next search can be entered while windows of the previous one are still
+in the CORDIC, because a read gate that falls and rises again within a few
+words leaves the last window's result up to seven cycles after the entry.
+Such a result is judged against the run and window count of its own search,
+and the fit keeps the previous search's window count, zone step and required
+phase for eight cycles after the entry. The first window of the new search
+reaches the fit later than that. A find of the previous attempt therefore
+still reaches its load slot, where the slot part applies it when the
+attempt's end lies in a later slot, as it does with a long delay in use.
+
 The CORDIC has six stages, which end after iterations 2, 5, 8, 11, 14 and
 16, and no stage holds more than three dependent adders. The half-turn
 negation is one of the three in the first stage, so the vector must reach

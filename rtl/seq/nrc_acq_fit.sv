@@ -11,6 +11,7 @@ module nrc_acq_fit
     input  logic                             rst_ni,
     // target and taps in use at an attempt start
     input  logic                             start_i,
+    input  logic                             entry_i,
     input  target_coef_t [              3:0] target_coef_i,
     input  tap_t         [         Taps-1:0] taps_i,
     input  logic         [   AngleWidth-1:0] phase_adj_i,
@@ -67,6 +68,8 @@ module nrc_acq_fit
   localparam int unsigned HeldWidth = StepWidth + FreqShift + 2;
   localparam int unsigned CompareWidth = 50;
   localparam int unsigned CenterWords = 11;  // load lead beyond the window's last word, less one
+  localparam int unsigned DrainCycles = 8;
+  localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
 
   localparam logic [AngleWidth-1:0] EighthTurn = 16'h2000;
 
@@ -104,12 +107,46 @@ module nrc_acq_fit
   localparam weights_t [MaxWindows:0] Weights = weight_table();
 
   // ===========================================================================
+  // Settings of the previous search
+  // ===========================================================================
+  // The last window of a search ends at least two words before the next
+  // search entry and reaches stage 3 by the eighth cycle after it, while the
+  // first window of the new search needs its settings from the ninth. The
+  // previous search's window count, zone step and required phase are
+  // therefore used for eight cycles after an entry.
+  logic [   DrainWidth-1:0] drain_q;
+  logic                     draining;
+  logic [WinCountWidth-1:0] win_count_prev_q;
+  logic [    StepWidth-1:0] zone_step_prev_q;
+  logic [WinCountWidth-1:0] win_count;
+  logic [    StepWidth-1:0] zone_step;
+
+  assign draining = (drain_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q          <= '0;
+      win_count_prev_q <= '0;
+      zone_step_prev_q <= '0;
+    end else if (entry_i) begin
+      drain_q          <= DrainWidth'(DrainCycles);
+      win_count_prev_q <= win_count_i;
+      zone_step_prev_q <= zone_step_i;
+    end else if (draining) begin
+      drain_q <= drain_q - 1'b1;
+    end
+  end
+
+  assign win_count = draining ? win_count_prev_q : win_count_i;
+  assign zone_step = draining ? zone_step_prev_q : zone_step_i;
+
+  // ===========================================================================
   // Required tone phase
   // ===========================================================================
   // Target and tap angles go through the correlator's CORDIC once per
   // attempt, target first.
-  target_coef_t                   coef_q          [   4];
-  tap_t                           taps_q          [Taps];
+  target_coef_t                   coef_q            [   4];
+  tap_t                           taps_q            [Taps];
   logic                           capture_q;
   logic         [            1:0] requests_q;
   logic                           second_result_q;
@@ -123,6 +160,7 @@ module nrc_acq_fit
   logic signed  [TargetWidth-1:0] target_im;
   angle_t                         target_angle_q;
   angle_t                         phase_base_q;
+  angle_t                         phase_base_prev_q;
   angle_t                         phase_req_q;
 
   // Ht = (f0 - f2) - i(f1 - f3), He = (g0 - g2 + g4 - g6 + g8) - i(g1 - g3 + g5 - g7 + g9)
@@ -135,16 +173,17 @@ module nrc_acq_fit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q       <= 1'b0;
-      requests_q      <= '0;
-      second_result_q <= 1'b0;
-      target_x_q      <= '0;
-      target_y_q      <= '0;
-      taps_x_q        <= '0;
-      taps_y_q        <= '0;
-      target_angle_q  <= '0;
-      phase_base_q    <= '0;
-      phase_req_q     <= '0;
+      capture_q         <= 1'b0;
+      requests_q        <= '0;
+      second_result_q   <= 1'b0;
+      target_x_q        <= '0;
+      target_y_q        <= '0;
+      taps_x_q          <= '0;
+      taps_y_q          <= '0;
+      target_angle_q    <= '0;
+      phase_base_q      <= '0;
+      phase_base_prev_q <= '0;
+      phase_req_q       <= '0;
       for (int i = 0; i < 4; i++) begin
         coef_q[i] <= '0;
       end
@@ -182,7 +221,10 @@ module nrc_acq_fit
           target_angle_q <= angle_i;
         end
       end
-      phase_req_q <= phase_base_q + phase_adj_i;
+      if (entry_i) begin
+        phase_base_prev_q <= phase_base_q;
+      end
+      phase_req_q <= (draining ? phase_base_prev_q : phase_base_q) + phase_adj_i;
     end
   end
 
@@ -198,7 +240,7 @@ module nrc_acq_fit
   logic signed [    DistWidth-1:0] distance_q;
   logic        [WinCountWidth-1:0] windows;
 
-  assign windows = (win_count_i < WinCountWidth'(2)) ? WinCountWidth'(2) : win_count_i;
+  assign windows = (win_count < WinCountWidth'(2)) ? WinCountWidth'(2) : win_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,7 +396,7 @@ module nrc_acq_fit
       high_part_q   <= '0;
       low_part_q    <= '0;
     end else begin
-      base_offset_q <= $signed({1'b0, base_step_i}) - $signed({1'b0, zone_step_i});
+      base_offset_q <= $signed({1'b0, base_step_i}) - $signed({1'b0, zone_step});
       stage_2_q <= stage_1_q;
       // rho = 4*D mod 2^16 needs only the low 14 bits of D
       rho_q <= RhoWidth'(offset_q - mean - angle_t'(drift >>> (win32_i ? 5 : 4)));
@@ -476,11 +518,10 @@ module nrc_acq_fit
       low_square_q  <= '0;
       square_q      <= '0;
     end else begin
-      high_square_q <= StepWidth'(zone_step_i[StepWidth-1:HalfStep]) *
-                       StepWidth'(zone_step_i[StepWidth-1:HalfStep]);
-      cross_q       <= StepWidth'(zone_step_i[StepWidth-1:HalfStep]) *
-                       StepWidth'(zone_step_i[HalfStep-1:0]);
-      low_square_q <= StepWidth'(zone_step_i[HalfStep-1:0]) * StepWidth'(zone_step_i[HalfStep-1:0]);
+      high_square_q <= StepWidth'(zone_step[StepWidth-1:HalfStep]) *
+                       StepWidth'(zone_step[StepWidth-1:HalfStep]);
+      cross_q <= StepWidth'(zone_step[StepWidth-1:HalfStep]) * StepWidth'(zone_step[HalfStep-1:0]);
+      low_square_q <= StepWidth'(zone_step[HalfStep-1:0]) * StepWidth'(zone_step[HalfStep-1:0]);
       square_q <= SquareWidth'(full_square >> 20);
     end
   end

@@ -148,19 +148,46 @@ module nrc_acq_front
   logic         [    EpochWidth-1:0] epoch_q;
   logic         [AttemptIdWidth-1:0] attempt_q;
   logic         [      RunWidth-1:0] run_q;
+  logic         [      RunWidth-1:0] run_d;
+  logic         [      RunWidth-1:0] run_prev_q;
+  logic         [      RunWidth-1:0] run_prev_d;
   logic         [        Epochs-1:0] detected_q;
   logic         [ WinCountWidth-1:0] win_count_q;
+  logic         [ WinCountWidth-1:0] win_count_prev_q;
   logic         [      MagWidth-1:0] pre_thresh_q;
   logic         [      MagWidth-1:0] tone_target_q;
+  logic                              window_current;
+  logic                              window_previous;
   logic                              window_live;
+  logic         [      RunWidth-1:0] window_run;
+  logic         [ WinCountWidth-1:0] window_need;
   logic                              hit;
   logic                              detect;
   logic                              timeout;
 
-  assign window_live = window_valid && (window_tag.epoch == epoch_q);
+  // A search entry leaves the windows of the previous search in flight. Their
+  // run and window count are kept, so that a find still reaches its load slot
+  // when the previous attempt has not ended there.
+  assign window_current = window_valid && (window_tag.epoch == epoch_q);
+  assign window_previous = window_valid && (window_tag.epoch == EpochWidth'(epoch_q - 1'b1));
+  assign window_live = window_current || window_previous;
+  assign window_run = window_previous ? run_prev_q : run_q;
+  assign window_need = window_previous ? win_count_prev_q : win_count_q;
   assign hit = window_mag >= pre_thresh_q;
-  assign detect      = window_live && hit && !detected_q[epoch_q] &&
-                       (run_q == RunWidth'(win_count_q - 1'b1));
+  assign detect      = window_live && hit && !detected_q[window_tag.epoch] &&
+                       (window_run == RunWidth'(window_need - 1'b1));
+
+  always_comb begin
+    run_d      = run_q;
+    run_prev_d = run_prev_q;
+    if (window_current) begin
+      run_d = !hit ? '0 : (run_q != '1) ? run_q + 1'b1 : run_q;
+    end
+    if (window_previous) begin
+      run_prev_d = !hit ? '0 : (run_prev_q != '1) ? run_prev_q + 1'b1 : run_prev_q;
+    end
+  end
+
   assign timeout = window_valid && window_tag.timeout && !detect && !detected_q[window_tag.epoch];
 
   // ===========================================================================
@@ -229,7 +256,8 @@ module nrc_acq_front
       endcase
 
       // search outcomes of this attempt
-      if (detect && (state_d inside {FrontSearch, FrontWait}) && !search_entry) begin
+      if (detect && window_current && (state_d inside {FrontSearch, FrontWait}) && !search_entry)
+      begin
         state_d = FrontRun;
       end else if (timeout && (window_tag.attempt == attempt_q) && (state_d != FrontIdle)) begin
         state_d = FrontDone;
@@ -265,6 +293,7 @@ module nrc_acq_front
       tone_target_q      <= '0;
       res_count_q        <= WinCountWidth'(2);
       win_count_q        <= WinCountWidth'(2);
+      win_count_prev_q   <= WinCountWidth'(2);
       attempt_q_settings <= '0;
       in_flight_q        <= 1'b0;
       epoch_q            <= '0;
@@ -292,8 +321,9 @@ module nrc_acq_front
         split_used_q <= 1'b1;
       end
       if (search_entry) begin
-        epoch_q     <= epoch_q + 1'b1;
-        win_count_q <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
+        epoch_q          <= epoch_q + 1'b1;
+        win_count_q      <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
+        win_count_prev_q <= win_count_q;
       end
 
       // Without a delay the slot side takes the start in its own cycle
@@ -340,6 +370,7 @@ module nrc_acq_front
       win_pos_q      <= '0;
       windows_done_q <= '0;
       run_q          <= '0;
+      run_prev_q     <= '0;
       detected_q     <= '0;
     end else begin
       if (search_entry) begin
@@ -355,14 +386,14 @@ module nrc_acq_front
       // A window counts only in the search phase that formed it
       if (search_entry) begin
         run_q                    <= '0;
+        run_prev_q               <= run_d;
         detected_q[epoch_q+1'b1] <= 1'b0;
-      end else if (window_live && !hit) begin
-        run_q <= '0;
-      end else if (window_live && (run_q != '1)) begin
-        run_q <= run_q + 1'b1;
+      end else begin
+        run_q      <= run_d;
+        run_prev_q <= run_prev_d;
       end
       if (detect) begin
-        detected_q[epoch_q] <= 1'b1;
+        detected_q[window_tag.epoch] <= 1'b1;
       end
     end
   end
@@ -416,6 +447,7 @@ module nrc_acq_front
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start && !cfg_i.preset_mode),
+      .entry_i       (search_entry),
       .target_coef_i (cfg_i.target.coef),
       .taps_i        (taps_i),
       .phase_adj_i   (cfg_i.phase_adj),
