@@ -430,9 +430,12 @@ class nrc_test_delay_change extends nrc_acq_test;
     check_sector(plan, {what, ", sector"}, 0, load);
     check_delay(old_delay, {what, ", after the sector"});
 
+    // a larger delay adds its words to the latency bound
+    env.scoreboard.latency_allowance = (new_delay > old_delay) ? int'(new_delay - old_delay) : 0;
     plan = random_sector(random_offset(0.004), sector_bits);
     read_sector(plan, {what, ", next sector"}, 0, load);
     check_delay(new_delay, {what, ", next sector"});
+    env.scoreboard.latency_allowance = 0;
 
     zone_setup[z].delay = old_delay;
     env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
