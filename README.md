@@ -107,7 +107,8 @@ The open items are the following.
 | 20 dB operation | `track_jitter` slips in zones 0 and 15 and `ber_point 2` loses lock at 20 dB; the 20 dB figures are reported, as the specification asks, and the closed-loop BER target is not met |
 | BER in zone 15 | 1.38 times the floating-point receiver against 1.3. The specified 8-tap, 32-phase interpolator at 1.03 samples per bit accounts for the loss (`dv/scripts/ber_float.py --breakdown`) |
 | Last two data bits of a sector | With a pad of coded zeros, which the EPR4 target maps to silence, the last two data bits have half the minimum distance of an error event. The testbench writes such a pad; the specification leaves the pad pattern to the formatter |
-| `gate_drop_line`, `delay_change` | KNOWN_GDL |
+| Interrupt test, random initial state | `regs_irq 2` stops at a zone-0 acquisition failure at 30 dB with the PR4 taps that its loss-of-lock event needs, before its flags are checked |
+| Search restarted within eight words | A read gate that falls and rises again within the last window of a search keeps the previous search's find (tested); a second restart within those words, or a zone change between the fall and the rise, is not followed and has no test |
 | Cover points | `GainErrSaturates_C` and `LockSumSaturates_C` in the timing loop are never hit, so `make coverage` fails; coverage is not yet part of `make ci` |
 | Mutant 38 | Killed only by the formal check `make formal-servo-scale`; Verilator reads the out-of-range bit as zero, so no simulation test can see it |
 | Cell count | About three times the plan estimate; no area work has been done |
