@@ -17,9 +17,7 @@ requirements and the plan, working concrete cases through it. Each fault they
 could show is listed in the following table with its fix and the test that
 covers it. A later reading of the plan added rows R1 to R6. Rows 15 to 24
 come from the review of the change that moved acquisition ahead of the data
-path, section `Acquisition change`_. Tests marked
-*not yet built* belong to units that are not in the RTL yet, and their rules
-are already in the specification.
+path, section `Acquisition change`_.
 
 .. list-table::
    :header-rows: 1
@@ -77,21 +75,22 @@ are already in the specification.
      - High
      - The slope is added to the integrator. With a held frequency the load
        sets phase only.
-     - ``two_sectors_offset`` (failing, listed as a known issue)
+     - ``two_sectors_offset``
    * - 7
      - Two short windows give 0.31 % rms frequency error and 8.5 % of loads
        off by over half a bit at 20 dB.
      - High
      - Least-squares fit over several windows, correlation on front-end
        samples, phase-only load with a held frequency.
-     - ``acq_stats`` (failure rate above target, known issue)
+     - ``acq_stats`` (1 in 256 attempts fails in zone 0 at 26 dB, above the
+       target, listed in the README)
    * - 8
      - The load edges were undercounted, so at the top rate the load landed
        inside the sync mark.
      - High
      - Correlator on DC-free front-end samples, edges counted in the
        specification, load before preamble bit 120.
-     - ``gate_sweep``, ``load_survey`` (failing, known issues)
+     - ``gate_sweep``, ``load_survey``
    * - 9
      - The loop gain per word changes by 7.45 across the zones, so fixed gains
        overshoot at the bottom or go unstable at the top.
@@ -103,30 +102,30 @@ are already in the specification.
      - Medium
      - DC removed in the interpolator tree, slicer in its own stage,
        carry-save loop-filter sum.
-     - Synthesis timing of the loop path (*not yet built*)
+     - ``make synth`` (no failing path at 2.5 ns), ``loop_response``
    * - 11
      - A mark up to four samples from a fixed window centre gave a
        non-monotonic phase estimate that also scaled with amplitude.
      - Medium
      - Sample-resolution window offsets and K for the nominal amplitude.
-     - Phase linearity sweep (*not yet built*)
+     - ``servo_linearity``, ``servo_spread``
    * - 12
      - The design is several times what the layout flow routes whole.
      - Low
      - Whole-design synthesis and timing, place and route unit by unit.
-     - ``make synth``, ``make pnr`` (*not yet built*)
+     - ``make synth`` (place and route not run)
    * - 13
      - Adjacent servo windows sharing a word could not both be summed by one
        MAC.
      - Low
      - Each lane owns its sample's window, with two accumulator sets.
-     - Adjacent windows sharing a word (*not yet built*)
+     - ``tb_servo shared_word``
    * - 14
      - A servo result dropped at a full FIFO left no trace.
      - Medium
      - Results carry kind, window and wedge number. A drop sets sticky status
        and flags the next result.
-     - Servo FIFO held full (*not yet built*)
+     - ``tb_servo fifo_full``, ``servo_fifo_full``
    * - R1
      - PR4 data of zeros after a 1⊕D² precoder gives a window in which every
        constant-per-interleave path ties, so a fixed tie-break could pick the
@@ -141,15 +140,14 @@ are already in the specification.
      - High
      - Window length and count are zone fields, and the specification sets
        the load deadline per zone.
-     - ``gate_sweep``, ``load_survey`` (failing, known issues)
+     - ``gate_sweep``, ``load_survey``
    * - R3
      - The 64-bit resync preamble of a split sector is shorter than the phase
        load pipeline at rates above about 2 Gb/s.
      - High
      - The resync field is 128 bits by default and its load deadline is
        budgeted per zone.
-     - ``split_sector`` (zones up to 10), ``split_top`` (zones 11 to 15,
-       failing, known issue)
+     - ``split_sector`` (zones up to 10), ``split_top`` (zones 11 to 15)
    * - R4
      - A restart after an attempt aborted in Search trusts a frequency that
        was never measured, and retries after a loss of lock start from a
@@ -157,7 +155,7 @@ are already in the specification.
      - High
      - A frequency-valid flag, set only when a sector completes in lock.
        Without it a start loads the preset and measures the slope.
-     - ``gate_drop_acquire``, ``gate_drop_line`` (failing, known issues)
+     - ``gate_drop_acquire``, ``gate_drop_line``
    * - R5
      - With only the main tap fixed, the equalizer and the timing loop can
        drift together, because LMS can absorb a phase shift that the
@@ -165,7 +163,8 @@ are already in the specification.
      - Medium
      - LMS also holds the tap after the main tap, so only the timing loop
        sets phase.
-     - Long adaptation run (*not yet built*)
+     - ``lms_converge`` (adaptation from the held pair alone); no long
+       adaptation run with the closed loops yet
    * - R6
      - An asynchronously set core-in-reset flag drove PREADY and PSLVERR
        directly, so they could change in mid-cycle and a lost write could

@@ -81,7 +81,7 @@ Each figure names the make target that measured it.
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 95.7 % of lines, 96.0 % of branches; 4 of 6 cover points hit | `make coverage` |
-| Mutants | every row killed or proved, at most two waived | 30 killed, 2 waived, 3 proved equivalent (22, 40, 41), 1 killed only by a formal check (38) | `make mutants`, `make formal` |
+| Mutants | every row killed or proved, at most two waived | 30 killed, 2 waived, 22 and 41 proved equivalent, 40 proved equal up to the servo MAC inputs (the rest by argument), 38 caught only by a formal check | `make mutants`, `make formal` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +211 ps, no failing endpoint | `make synth` |
 | Worst hold slack, fast corner, before placement | 0 ps or more | +28 ps | `make synth` |
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 469,994 cells, 38,129 flops, 60,138 um2 | `make synth` |
