@@ -55,7 +55,7 @@ so SciPy is not needed.
 | `make test` | Builds the benches and runs `dv/tests/tests.txt`; failures listed in `dv/tests/known_issues.txt` are reported but do not fail |
 | `make formal` | SymbiYosys: compactor bit conservation, and the miter proofs of mutants 22, 38, 40 and 41 |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make ci` | Lint, elaboration, tests, formal and mutants; this is the test command that CI runs (`.ci/run`) |
+| `make ci` | Lint, elaboration, tests, formal and mutants; this is the test command that CI runs (`.ci/run`, 14 minutes on eight cores) |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the test list (outside CI) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors) |
 | `make accept-ber` | Use case two, 2 million bits in zones 0, 7 and 15 against the floating-point receiver (outside CI, which runs two short points) |
