@@ -133,8 +133,7 @@ Test plan
 =========
 
 The tests that exist are listed in ``dv/tests/tests.txt`` and run by
-``make test``. The following table maps the requirements to them. Rows marked
-*not yet built* belong to units that are not in the RTL.
+``make test``. The following table maps the requirements to them.
 
 .. list-table::
    :header-rows: 1
@@ -211,12 +210,12 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Delay line: back-to-back sectors across zones of different DELAY at
        the 12-word gap in both directions and one word short, DELAY written
        during a sector
-     - ``tb_top delay_change`` (failing, known issue)
+     - ``tb_top delay_change``
    * - Zone changes between zones 0 and 15 in both directions, then a sector
      - ``tb_top zone_extremes``
    * - Read gate dropped and raised while the delay line still holds the
        attempt, in Search and between the find and the load
-     - ``tb_top gate_drop_line`` (failing, known issue)
+     - ``tb_top gate_drop_line``
    * - Missing preamble, loss of lock
      - ``tb_top no_preamble``, ``tb_top loss_of_lock``
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
