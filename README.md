@@ -103,7 +103,7 @@ The open items are the following.
 | Use case one acceptance | `make accept-uc1` fails 8 and 6 of 1,000 sectors on seeds 1 and 2. Every failed sector slips after a load that left 0.11 to 0.15 % of frequency error, beyond the loop's pull-in, and most had a gate that rose before the preamble (next two rows) |
 | Acquisition at 26 dB | `acq_stats +acq_count=256` fails 1 of 256 attempts in zone 0, against under 1 in 1,000, for the same reason |
 | Loop gain range | The integral gain is at its largest code in most zones, so the loop pulls in only about 0.10 % (zone 0) to 0.14 % of frequency error after a load. Exponents that shift left would reach a damping of 1.0 and cut zone-0 slips of replayed loads from 20 to 3 in 256 (`dv/scripts/loop_gains.py --replay`); this needs a change to the specification |
-| First window of a search | A gate that rises a few bits before the preamble puts the preamble's start into the first window, whose angle tilts the fit (about +0.03 % of frequency error in zone 0). Leaving that window out of the fit needs a change to the specification |
+| First window of a search | A gate that rises a few bits before the preamble puts the preamble's start into the first window, whose angle tilts the fit (about +0.03 % of frequency error in zone 0). A fit that leaves that window out was built and measured over 768 attempts a point: zone-0 failures at 26 dB fell from 2 to 1, but zone-15 failures at 20 dB rose from 43 to 97 because the fit loses a window, so it was not adopted |
 | 20 dB operation | `track_jitter` slips in zones 0 and 15 and `ber_point 2` loses lock at 20 dB; the 20 dB figures are reported, as the specification asks, and the closed-loop BER target is not met |
 | BER in zone 15 | 1.38 times the floating-point receiver against 1.3. The specified 8-tap, 32-phase interpolator at 1.03 samples per bit accounts for the loss (`dv/scripts/ber_float.py --breakdown`) |
 | Last two data bits of a sector | With a pad of coded zeros, which the EPR4 target maps to silence, the last two data bits have half the minimum distance of an error event. The testbench writes such a pad; the specification leaves the pad pattern to the formatter |
