@@ -496,15 +496,20 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // the 4-entry FIFO, and the burst result is dropped. SV_DROP is set
   // between the capture of the burst window's last word w_x and edge
   // w_x + 16, by which every result has been queued or dropped. A clear is
-  // swept across that span.
-  task drop_clear_race();
+  // swept across that span. With sv_ctrl set the clear and the flag are
+  // SV_CTRL.DROP instead of IRQ_STATUS.SV_DROP, and irq_o stays disabled.
+  task drop_clear_race(bit sv_ctrl = 1'b0);
     localparam int Windows = 5;
-    longint rise;
-    int kept = 0;
-    int cleared = 0;
+    string       name = sv_ctrl ? "SV_CTRL.DROP clear race" : "drop clear race";
+    int unsigned address = sv_ctrl ? nrc_off_sv_ctrl() : nrc_off_irq_status();
+    logic [31:0] flag = sv_ctrl ? 32'(nrc_sv_ctrl_drop_mask()) : irq_bit(IrqSvDrop);
+    logic [31:0] clear = sv_ctrl ? flag | 32'(nrc_sv_ctrl_en_mask()) : flag;
+    longint      rise;
+    int          kept = 0;
+    int          cleared = 0;
 
     env.wait_quiet();
-    set_enable(irq_bit(IrqSvDrop), "drop race");
+    set_enable(sv_ctrl ? '0 : irq_bit(IrqSvDrop), name);
     allow_drops   = 1'b1;
     check_latency = 1'b0;
     for (int k = 0; k < 8; k++) begin
@@ -513,7 +518,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     end
 
     for (int i = 0; i < RaceSteps; i++) begin
-      string         what = $sformatf("drop clear race step %0d", i);
+      string         what = $sformatf("%s step %0d", name, i);
       longint        last_word;
       time           last_capture;
       time           queued;
@@ -536,7 +541,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
       // launch from 30 clk cycles ahead of w_x to 33 after it
       launch = last_capture - 30 * clk_period + i * (63 * clk_period) / RaceSteps;
       if (launch > $time) #(launch - $time);
-      env.apb.write(12'(nrc_off_irq_status()), irq_bit(IrqSvDrop), err);
+      env.apb.write(12'(address), clear, err);
       if (err) fail_test({what, ": the clear returned PSLVERR"});
       end_edge   = $time - 100ps;
       setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
@@ -545,8 +550,8 @@ class nrc_test_regs_irq extends nrc_servo_test;
       ready_low = 1'b0;
       env.wait_quiet(40);
       env.model.servo.note_drops(1);
-      env.reg_read(nrc_off_irq_status(), data);
-      if (data & irq_bit(IrqSvDrop)) begin
+      env.reg_read(address, data);
+      if (data & flag) begin
         kept++;
         if (setup_edge > queued)
           fail_test(
@@ -562,16 +567,15 @@ class nrc_test_regs_irq extends nrc_servo_test;
                     last_capture - end_edge
                     ));
       end
-      if (env.vif.irq !== data[nrc_irq_sv_drop_shift()])
+      if (!sv_ctrl && env.vif.irq !== data[nrc_irq_sv_drop_shift()])
         fail_test(
             $sformatf(
             "%s: irq_o is %b with the flag %b", what, env.vif.irq, data[nrc_irq_sv_drop_shift()]));
     end
     if (kept == 0 || cleared == 0)
       fail_test($sformatf(
-                "drop clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared
-                ));
-    $display("drop clear race: %0d kept, %0d cleared", kept, cleared);
+                "%s: %0d kept and %0d cleared, the sweep missed the set", name, kept, cleared));
+    $display("%s: %0d kept, %0d cleared", name, kept, cleared);
 
     // one more result carries DROPPED for the last drop
     for (int k = 1; k < 8; k++) write_window(k, 0, 0);
@@ -579,8 +583,13 @@ class nrc_test_regs_irq extends nrc_servo_test;
     rise = add_wedge(6);
     place_mark(rise, 8, 0.1);
     env.wait_quiet();
+    if (sv_ctrl) begin
+      env.reg_write(nrc_off_sv_ctrl(), clear);
+      env.reg_check(nrc_off_sv_ctrl(), env.model.reg_read(nrc_off_sv_ctrl()), {
+                    "after the ", name, ", SV_CTRL"});
+    end
     env.reg_write(nrc_off_irq_status(), 32'h3F);
-    check_irq_registers("after the drop clear race");
+    check_irq_registers({"after the ", name});
   endtask
 
   // ===========================================================================
@@ -764,14 +773,586 @@ class nrc_test_regs_irq extends nrc_servo_test;
 endclass
 
 // =============================================================================
+// Remaining clear and counter races
+// =============================================================================
+class nrc_test_regs_race extends nrc_test_regs_irq;
+
+  localparam int TrainSteps = 28;
+  localparam int LockSteps = 32;
+
+  // edge of word 0, and the slots at which the model declares loss of lock
+  time    word_origin;
+  longint lock_slots [$];
+
+  // ===========================================================================
+  // Word edges
+  // ===========================================================================
+  task find_origin();
+    @(negedge env.vif.clk);
+    #1ps;
+    word_origin = $time - 1ps + clk_period / 2 - env.word * clk_period;
+  endtask
+
+  function time edge_of(longint w);
+    return word_origin + w * clk_period;
+  endfunction
+
+  // The model sets lock_due at the slot of the group's last word and clears
+  // it nine slots later, so it is seen on every word in between.
+  task watch_lock();
+    longint seen = -1;
+    forever begin
+      @(negedge env.vif.clk);
+      #1ps;
+      if (env.model.lock_due >= 0 && env.model.lock_due != seen) begin
+        seen = env.model.lock_due;
+        lock_slots.push_back(seen);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Attempts
+  // ===========================================================================
+  // A read gate over a quiet medium ended by a servo-gate rise
+  function nrc_sector_plan servo_early_gate(longint words);
+    nrc_sector_plan plan = new_plan(ExpectServoEarly);
+    longint         first = fresh_medium();
+    plan.gate_rise = first + lead_words;
+    plan.gate_end  = plan.gate_rise + words;
+    env.source.add(lead_words, 1'b1);
+    env.source.add(words, 1'b1, 1'b1);
+    env.source.add(8, 1'b1, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    medium_free = plan.gate_end + 24;
+    plans.push_back(plan);
+    return plan;
+  endfunction
+
+  // Closed-loop sector of SECTOR_BITS at the nominal rate
+  function nrc_sector_plan lock_sector();
+    nrc_sector_plan plan = loop_plan(ExpectAny, 0.0, 4.0);
+    plan.writer = new_writer(sector_bits);
+    schedule(plan);
+    return plan;
+  endfunction
+
+  // LOCK_THRESH of zero declares loss of lock on the first Track word with
+  // any error, a fixed distance after the load.
+  task lock_on_first_error(bit on);
+    env.wait_quiet();
+    env.reg_write(nrc_off_lock_words(), on ? 1 : lock_words);
+    env.reg_write(nrc_off_lock_thresh(), on ? 0 : lock_threshold(zone));
+  endtask
+
+  // Accept edge of a last beat with TREADY high, after the gate fall of an
+  // empty READ_EARLY gate. The framer does not see TREADY, so this bounds
+  // the edge at which such a beat reaches the buffer.
+  task measure_handover(output time delay);
+    delay = 0;
+    for (int i = 0; i < 3; i++) begin
+      nrc_sector_plan plan;
+      time            fall;
+      @(negedge env.vif.clk);
+      #3ps;
+      plan = empty_gate(ExpectReadEarly, early_gate_words());
+      fall = word_edge(plan.gate_end);
+      finish_plans(1'b0);
+      if (end_edges[$] - fall > delay) delay = end_edges[$] - fall;
+    end
+    $display("handover: last beat accepted %0d clk after the gate fall", delay / clk_period);
+  endtask
+
+  // ===========================================================================
+  // OVERFLOW cleared as it sets
+  // ===========================================================================
+  // With TREADY low, eight one-beat packets fill the buffer and the ninth is
+  // dropped, which sets OVERFLOW once. The drop lies between the capture of
+  // the ninth gate fall and the handover bound measured with TREADY high.
+  task overflow_clear_race();
+    time handover;
+    int  kept = 0;
+    int  cleared = 0;
+
+    env.wait_quiet();
+    measure_handover(handover);
+    set_enable(irq_bit(IrqOverflow), "overflow race");
+    env.scoreboard.allow_overflow = 1'b1;
+
+    for (int i = 0; i < TrainSteps; i++) begin
+      string                 what = $sformatf("overflow clear race step %0d", i);
+      nrc_sector_plan        plan;
+      time                   fall;
+      time                   latest;
+      time                   launch;
+      time                   setup_edge;
+      time                   end_edge;
+      int                    ends_before = end_edges.size();
+      bit                    err;
+      logic           [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      env.axis.set_mode(ReadyLow);
+      for (int k = 0; k <= BufferPlaces; k++)
+        plan = empty_gate(ExpectReadEarly, early_gate_words());
+      plan.expect_kind = ExpectOverflow;
+      fall = word_edge(plan.gate_end);
+      latest = fall + handover;
+
+      // launch from 10 clk cycles ahead of the fall to 20 past the bound
+      launch = fall - 10 * clk_period + i * (handover + 30 * clk_period) / TrainSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), irq_bit(IrqOverflow), err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      if (latest + 4 * clk_period > $time) #(latest + 4 * clk_period - $time);
+      env.axis.set_mode(ReadyHigh);
+      finish_plans(1'b0);
+      if (end_edges.size() != ends_before + BufferPlaces + 1) fail_test({what, ": packets lost"});
+      for (int k = ends_before; k < end_edges.size(); k++)
+        if ((end_causes[k] == CauseOverflow) != (k == end_edges.size() - 1))
+          fail_test($sformatf("%s: packet %0d of the train has cause %0d", what, k - ends_before,
+                              end_causes[k]));
+      env.model.note_overflow(1);
+
+      env.reg_read(nrc_off_irq_status(), data);
+      if (data & irq_bit(IrqOverflow)) begin
+        kept++;
+        if (setup_edge >= latest)
+          fail_test($sformatf(
+                    "%s: flag kept by a clear set up %0t after the handover bound",
+                    what,
+                    setup_edge - latest
+                    ));
+      end else begin
+        cleared++;
+        if (end_edge < fall)
+          fail_test($sformatf(
+                    "%s: the drop after a clear done %0t before the gate fell was lost",
+                    what,
+                    fall - end_edge
+                    ));
+      end
+      if (env.vif.irq !== data[nrc_irq_overflow_shift()])
+        fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test($sformatf(
+                "overflow clear race: %0d kept and %0d cleared, the sweep missed the set",
+                kept,
+                cleared
+                ));
+    $display("overflow clear race: %0d kept, %0d cleared", kept, cleared);
+
+    env.scoreboard.allow_overflow = 1'b0;
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the overflow clear race");
+    set_enable('0, "after the overflow clear race");
+  endtask
+
+  // ===========================================================================
+  // LOCK cleared as it sets
+  // ===========================================================================
+  // The flag is set no earlier than the edge of the declaring slot t + 9 and
+  // before the edge that accepts the LOSS_OF_LOCK packet's last beat. A first
+  // sector places both relative to the gate rise, and the clear is swept
+  // across them.
+  task lock_clear_race();
+    nrc_sector_plan plan;
+    time            rise;
+    time            declared_lead;
+    time            end_lead;
+    int             kept = 0;
+    int             cleared = 0;
+
+    lock_on_first_error(1'b1);
+    set_enable(irq_bit(IrqLock), "lock race");
+    @(negedge env.vif.clk);
+    #3ps;
+    plan = lock_sector();
+    rise = word_edge(plan.gate_rise);
+    finish_plans(1'b0);
+    if (lock_slots.size() == 0 || end_causes[$] != CauseLossOfLock)
+      fail_test($sformatf("lock race: the first sector ended with cause %0d", end_causes[$]));
+    declared_lead = edge_of(lock_slots[$]) - rise;
+    end_lead = end_edges[$] - rise;
+    $display("lock race: declared %0d clk and delivered %0d clk after the gate rise",
+             declared_lead / clk_period, end_lead / clk_period);
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+
+    for (int i = 0; i < LockSteps; i++) begin
+      string                 what = $sformatf("lock clear race step %0d", i);
+      time                   declared;
+      time                   delivered;
+      time                   launch;
+      time                   setup_edge;
+      time                   end_edge;
+      int                    events = lock_slots.size();
+      bit                    err;
+      logic           [31:0] data;
+
+      @(negedge env.vif.clk);
+      #3ps;
+      plan = lock_sector();
+      rise = word_edge(plan.gate_rise);
+
+      // launch from 16 clk cycles ahead of the declaration to 12 past delivery
+      launch = rise + declared_lead - 16 * clk_period +
+          i * (end_lead - declared_lead + 28 * clk_period) / LockSteps;
+      if (launch > $time) #(launch - $time);
+      env.apb.write(12'(nrc_off_irq_status()), irq_bit(IrqLock), err);
+      if (err) fail_test({what, ": the clear returned PSLVERR"});
+      end_edge   = $time - 100ps;
+      setup_edge = end_edge - (env.apb.last_wait + 1) * pclk_period;
+
+      finish_plans(1'b0);
+      if (lock_slots.size() != events + 1 || end_causes[$] != CauseLossOfLock)
+        fail_test($sformatf(
+                  "%s: %0d declarations, packet cause %0d",
+                  what,
+                  lock_slots.size() - events,
+                  end_causes[$]
+                  ));
+      declared  = edge_of(lock_slots[$]);
+      delivered = end_edges[$];
+
+      env.reg_read(nrc_off_irq_status(), data);
+      if (data & irq_bit(IrqLock)) begin
+        kept++;
+        if (setup_edge >= delivered)
+          fail_test($sformatf(
+                    "%s: flag kept by a clear set up %0t after the packet's last beat",
+                    what,
+                    setup_edge - delivered
+                    ));
+      end else begin
+        cleared++;
+        if (end_edge < declared)
+          fail_test($sformatf(
+                    "%s: the declaration after a clear done %0t before slot t + 9 was lost",
+                    what,
+                    declared - end_edge
+                    ));
+      end
+      if (env.vif.irq !== data[nrc_irq_lock_shift()])
+        fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
+    end
+    if (kept == 0 || cleared == 0)
+      fail_test($sformatf(
+                "lock clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared
+                ));
+    $display("lock clear race: %0d kept, %0d cleared", kept, cleared);
+
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the lock clear race");
+    set_enable('0, "after the lock clear race");
+    lock_on_first_error(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Cause counters read while they count
+  // ===========================================================================
+  // Reads of the given counters go back to back while the planned attempts
+  // run. Counter r counts the packets whose port cause is causes[r]. Such a
+  // packet is counted no earlier than the edge earliest[k] of its attempt k
+  // and before the edge that accepts its last beat.
+  task read_while_counting(string name, int unsigned registers[$], int causes[$],
+                           time earliest[$], input int first_end);
+    nrc_timed_access_t reads[$];
+    int unsigned base[$];
+    logic [31:0] previous[$];
+    bit train_done = 1'b0;
+    int straddled = 0;
+    int counted[$];
+
+    foreach (registers[r]) begin
+      base.push_back(env.model.reg_read(registers[r]));
+      previous.push_back(base[r]);
+      counted.push_back(0);
+    end
+
+    fork
+      begin
+        int turn = 0;
+        while (!train_done) begin
+          nrc_timed_access_t access;
+          access.addr = registers[turn%registers.size()];
+          env.apb.read(12'(access.addr), access.data, access.err);
+          access.end_edge   = $time - 100ps;
+          access.setup_edge = access.end_edge - (env.apb.last_wait + 1) * pclk_period;
+          reads.push_back(access);
+          turn++;
+        end
+      end
+      begin
+        finish_plans(1'b0);
+        train_done = 1'b1;
+      end
+    join
+
+    if (end_edges.size() - first_end != earliest.size())
+      fail_test($sformatf("%s: %0d packets for %0d attempts", name, end_edges.size() - first_end,
+                          earliest.size()));
+    foreach (reads[i]) begin
+      nrc_timed_access_t access = reads[i];
+      int                r = i % registers.size();
+      int unsigned       at_setup = base[r];
+      int unsigned       by_end = base[r];
+      string             what = $sformatf("%s read %0d of 0x%03x", name, i, access.addr);
+      if (access.err) fail_test({what, ": PSLVERR"});
+      foreach (earliest[k]) begin
+        if (end_causes[first_end+k] != causes[r]) continue;
+        if (end_edges[first_end+k] < access.setup_edge) at_setup++;
+        if (earliest[k] <= access.end_edge) by_end++;
+      end
+      if (access.data < at_setup || access.data > by_end)
+        fail_test($sformatf(
+                  "%s: %0d, with %0d delivered before its setup and %0d begun by its end",
+                  what,
+                  access.data,
+                  at_setup,
+                  by_end
+                  ));
+      if (access.data < previous[r])
+        fail_test($sformatf("%s: %0d after %0d", what, access.data, previous[r]));
+      previous[r] = access.data;
+      if (by_end != at_setup) straddled++;
+    end
+    foreach (earliest[k])
+      foreach (causes[r]) if (end_causes[first_end+k] == causes[r]) counted[r]++;
+    foreach (registers[r])
+      env.reg_check(registers[r], base[r] + counted[r], $sformatf("%s, counter at 0x%03x after",
+                                                                  name, registers[r]));
+    $display("%s: %0d reads over %0d attempts, %0d of them with a count in flight", name,
+             reads.size(), earliest.size(), straddled);
+  endtask
+
+  // SERVO_EARLY gates and LOSS_OF_LOCK sectors, alternating
+  task early_lock_counter_race();
+    int unsigned registers[$];
+    int          causes   [$];
+    time         earliest [$];
+    int          first_end;
+
+    lock_on_first_error(1'b1);
+    narrow_window(1'b1);
+    first_end = end_edges.size();
+    for (int i = 0; i < 12; i++) begin
+      nrc_sector_plan plan;
+      @(negedge env.vif.clk);
+      #3ps;
+      if (i % 2 == 0) begin
+        plan = servo_early_gate(early_gate_words() + i % 3);
+        earliest.push_back(word_edge(plan.gate_end));
+      end else begin
+        plan = lock_sector();
+        earliest.push_back(word_edge(plan.gate_rise));
+      end
+    end
+    registers.push_back(nrc_off_cause_count(CauseServoEarly));
+    registers.push_back(nrc_off_cause_count(CauseLossOfLock));
+    causes.push_back(CauseServoEarly);
+    causes.push_back(CauseLossOfLock);
+    read_while_counting("SERVO_EARLY and LOSS_OF_LOCK counter race", registers, causes, earliest,
+                        first_end);
+    check_irq_registers("after the SERVO_EARLY and LOSS_OF_LOCK counter race");
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    narrow_window(1'b0);
+    lock_on_first_error(1'b0);
+  endtask
+
+  // With TREADY low, the ninth of a train of one-beat packets is cut and the
+  // later ones wait behind its end beat. Each is counted in CAUSE_COUNT6 when
+  // it reaches the buffer, after its gate fall.
+  task overflow_counter_race();
+    localparam int Attempts = 14;
+    int unsigned registers[$];
+    int     causes[$];
+    time    earliest[$];
+    time    last_fall;
+    int     first_end;
+    int     cut = 0;
+
+    narrow_window(1'b1);
+    env.scoreboard.allow_overflow = 1'b1;
+    first_end = end_edges.size();
+    @(negedge env.vif.clk);
+    #3ps;
+    env.axis.set_mode(ReadyLow);
+    for (int i = 0; i < Attempts; i++) begin
+      nrc_sector_plan plan = empty_gate(ExpectReadEarly, early_gate_words() + i % 5);
+      if (i >= BufferPlaces) plan.expect_kind = ExpectOverflow;
+      earliest.push_back(word_edge(plan.gate_end));
+    end
+    last_fall = earliest[$];
+    fork
+      begin
+        if (last_fall + 100 * clk_period > $time) #(last_fall + 100 * clk_period - $time);
+        env.axis.set_mode(ReadyHigh);
+      end
+    join_none
+    registers.push_back(nrc_off_cause_count(CauseOverflow));
+    causes.push_back(CauseOverflow);
+    read_while_counting("OVERFLOW counter race", registers, causes, earliest, first_end);
+    for (int k = first_end; k < end_edges.size(); k++) if (end_causes[k] == CauseOverflow) cut++;
+    if (cut != Attempts - BufferPlaces)
+      fail_test($sformatf("OVERFLOW counter race: %0d packets cut, expected %0d", cut,
+                          Attempts - BufferPlaces));
+    env.model.note_overflow(cut);
+    env.scoreboard.allow_overflow = 1'b0;
+    check_irq_registers("after the OVERFLOW counter race", irq_bit(IrqBad));
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    narrow_window(1'b0);
+  endtask
+
+  // ===========================================================================
+  // SV_DROPS read while it counts
+  // ===========================================================================
+  // With servo TREADY low throughout, the first four results fill the FIFO
+  // and every later one is dropped, between the capture of its window's last
+  // word w_x and edge w_x + 16.
+  task sv_drops_race();
+    localparam int Wedges = 3;
+    localparam int FifoPlaces = 4;
+    nrc_timed_access_t reads[$];
+    longint last_words[$];
+    time first_edge[$];
+    time last_edge[$];
+    int unsigned base = env.model.servo.drops;
+    logic [31:0] previous = base;
+    bit wedges_done = 1'b0;
+    int straddled = 0;
+    longint rise;
+
+    env.wait_quiet();
+    env.reg_check(nrc_off_sv_drops(), base, "SV_DROPS before the race");
+    allow_drops   = 1'b1;
+    check_latency = 1'b0;
+    for (int k = 0; k < 8; k++) write_window(k, 24 * k + 8, (k < 4) ? MarkTaps : 16);
+
+    @(negedge env.vif.clk);
+    #3ps;
+    ready_low = 1'b1;
+    for (int w = 0; w < Wedges; w++) begin
+      rise = add_wedge(28, 24);
+      for (int k = 0; k < 4; k++) place_mark(rise, 24 * k + 8, 0.2);
+      for (int k = 4; k < 8; k++) place_burst(rise, 24 * k + 8, 16, 1.0);
+      for (int k = 0; k < 8; k++) last_words.push_back(rise + (24 * k + 8 + 16 - 1) / 8);
+    end
+    foreach (last_words[i]) begin
+      if (i < FifoPlaces) continue;
+      first_edge.push_back(word_edge(last_words[i]));
+      last_edge.push_back(word_edge(last_words[i] + 16));
+    end
+
+    fork
+      while (!wedges_done) begin
+        nrc_timed_access_t access;
+        access.addr = nrc_off_sv_drops();
+        env.apb.read(12'(access.addr), access.data, access.err);
+        access.end_edge   = $time - 100ps;
+        access.setup_edge = access.end_edge - (env.apb.last_wait + 1) * pclk_period;
+        reads.push_back(access);
+      end
+      begin
+        env.wait_quiet(40);
+        wedges_done = 1'b1;
+      end
+    join
+
+    foreach (reads[i]) begin
+      nrc_timed_access_t access = reads[i];
+      int unsigned       at_setup = base;
+      int unsigned       by_end = base;
+      string             what = $sformatf("SV_DROPS read %0d", i);
+      if (access.err) fail_test({what, ": PSLVERR"});
+      foreach (first_edge[d]) begin
+        if (last_edge[d] < access.setup_edge) at_setup++;
+        if (first_edge[d] <= access.end_edge) by_end++;
+      end
+      if (access.data < at_setup || access.data > by_end)
+        fail_test($sformatf(
+                  "%s: %0d, with %0d dropped before its setup and %0d possible by its end",
+                  what,
+                  access.data,
+                  at_setup,
+                  by_end
+                  ));
+      if (access.data < previous) fail_test($sformatf("%s: %0d after %0d", what, access.data, previous));
+      previous = access.data;
+      if (by_end != at_setup) straddled++;
+    end
+    $display("SV_DROPS race: %0d reads over %0d drops, %0d of them with a drop in flight",
+             reads.size(), first_edge.size(), straddled);
+
+    ready_low = 1'b0;
+    env.wait_quiet();
+    env.model.servo.note_drops(first_edge.size());
+    env.reg_check(nrc_off_sv_drops(), base + first_edge.size(), "SV_DROPS after the race");
+
+    // one more result carries DROPPED
+    for (int k = 1; k < 8; k++) write_window(k, 0, 0);
+    write_window(0, 8, MarkTaps);
+    rise = add_wedge(6);
+    place_mark(rise, 8, 0.1);
+    env.wait_quiet();
+    env.reg_write(nrc_off_sv_ctrl(), nrc_sv_ctrl_en_mask() | nrc_sv_ctrl_drop_mask());
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    check_irq_registers("after the SV_DROPS race");
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  virtual task body();
+    irq_allowed = 1'b1;
+    measure_clocks();
+    find_origin();
+    fork
+      watch_ports();
+      watch_lock();
+    join_none
+
+    setup_loops("eq_pr4_d20.txt", "table");
+    sector_bits = 512;
+    program_sync();
+    saved_window_high = window_high;
+    select_loop_zone(0);
+    check_irq_registers("after reset");
+
+    lock_clear_race();
+    early_lock_counter_race();
+    narrow_window(1'b1);
+    overflow_clear_race();
+    overflow_counter_race();
+    narrow_window(1'b0);
+
+    setup_servo();
+    activate_bank(1, phase_k, burst_k);
+    drop_clear_race(1'b1);
+    sv_drops_race();
+    check_all_registers("after the races");
+  endtask
+
+endclass
+
+// =============================================================================
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_regs_test(string name);
-  nrc_test_regs_irq regs_irq;
+  nrc_test_regs_irq  regs_irq;
+  nrc_test_regs_race regs_race;
   case (name)
     "regs_irq": begin
       regs_irq = new();
       return regs_irq;
+    end
+    "regs_race": begin
+      regs_race = new();
+      return regs_race;
     end
     default: return null;
   endcase
