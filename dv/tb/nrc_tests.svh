@@ -1022,6 +1022,7 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_split_sector           split_sector;
   nrc_test_no_preamble            no_preamble;
   nrc_test_loss_of_lock           loss_of_lock;
+  nrc_test_loop_saturation        loop_saturation;
   nrc_test_loop_response          loop_response;
   nrc_test_acq_stats              acq_stats;
   nrc_test_overflow_first_packet  overflow_first_packet;
@@ -1113,6 +1114,10 @@ function automatic nrc_test_base create_test(string name);
     "loss_of_lock": begin
       loss_of_lock = new();
       return loss_of_lock;
+    end
+    "loop_saturation": begin
+      loop_saturation = new();
+      return loop_saturation;
     end
     "loop_response": begin
       loop_response = new();

@@ -1278,3 +1278,214 @@ class nrc_test_acq_stats extends nrc_loop_test;
   endtask
 
 endclass
+
+// =============================================================================
+// Saturated loop sums
+// =============================================================================
+// The top zone gives the most bits per word, so both sums reach their
+// largest values there.
+class nrc_test_loop_saturation extends nrc_loop_test;
+
+  localparam int GainCode = 160;
+  localparam int GainKg = 255;
+  localparam int LockGroup = 255;
+  localparam real LostSnr = -20.0;
+
+  int         test_zone = 15;
+
+  // vga_code_o against the model, one word behind it
+  bit         compare_code;
+  bit         code_valid;
+  logic [7:0] code_expected;
+  int         code_low;
+  int         code_high;
+  int         codes_compared;
+
+  task watch_code();
+    forever begin
+      @(negedge env.vif.clk);
+      #1ps;
+      if (compare_code && code_valid) begin
+        if (env.vif.vga_code !== code_expected)
+          fail_test($sformatf(
+                    "word %0d: vga_code_o is %0d, the model gives %0d",
+                    env.word - 1,
+                    env.vif.vga_code,
+                    code_expected
+                    ));
+        if (int'(env.vif.vga_code) < code_low) code_low = int'(env.vif.vga_code);
+        if (int'(env.vif.vga_code) > code_high) code_high = int'(env.vif.vga_code);
+        codes_compared++;
+      end
+      code_expected = env.model.vga_code();
+      code_valid = compare_code;
+    end
+  endtask
+
+  function logic [31:0] ctrl_with_agc(bit agc);
+    return ctrl_word() | (32'(agc) << nrc_ctrl_agc_en_shift());
+  endfunction
+
+  // Active words of the model log from entry first on whose decision-directed
+  // term (G_w·KG) >>> EG lies outside 16 bits
+  function int saturated_gain_words(int first, int unsigned kg, int unsigned eg);
+    int count = 0;
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      longint term;
+      if (!env.model.word_log[i].active) continue;
+      term = (longint'(env.model.word_log[i].gain_sum) * longint'(kg)) >>> eg;
+      if (term > 32767 || term < -32768) count++;
+    end
+    return count;
+  endfunction
+
+  // Loss-of-lock group sums of the Track words from log entry first on
+  function void lock_group_sums(int first, output longint sums[$]);
+    longint sum = 0;
+    int     count = 0;
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      if (!env.model.word_log[i].active || env.model.word_log[i].state != StateTrack) continue;
+      sum += env.model.word_log[i].error_sum;
+      if (++count == LockGroup) begin
+        sums.push_back(sum);
+        sum   = 0;
+        count = 0;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Gain error
+  // ===========================================================================
+  // The zone presets the VGA 32 codes (a factor of two) above the right
+  // gain, so the equalized samples clip at the outer levels and the first
+  // decision-directed terms with KG 255 and EG 0 saturate at 16 bits. A then
+  // moves by 128 codes a word until the signal falls below the outer levels.
+  task gain_error();
+    nrc_sector_plan plan;
+    int             first = env.model.word_log.size();
+    int             saturated;
+
+    env.wait_quiet();
+    write_zone_vga(test_zone, GainCode);
+    env.reg_write(nrc_off_agc_gain(), GainKg << nrc_agc_gain_kg_shift());
+    env.reg_write(nrc_off_ctrl(), ctrl_with_agc(1'b1));
+    env.wait_words(8);
+    code_low     = 255;
+    code_high    = 0;
+    compare_code = 1'b1;
+
+    plan = loop_plan(ExpectAny, 0.0, 4.0);
+    plan.writer = new_writer(sector_bits);
+    schedule(plan);
+    finish_plans();
+    check_loop_registers("after the gain sector");
+    compare_code = 1'b0;
+
+    saturated = saturated_gain_words(first, GainKg, 0);
+    $display("gain error: %0d saturated words, vga_code_o from %0d to %0d over %0d words",
+             saturated, code_low, code_high, codes_compared);
+    if (saturated == 0) fail_test("gain error: no decision-directed term left 16 bits");
+    if (code_low == code_high) fail_test("gain error: vga_code_o never moved");
+
+    env.reg_write(nrc_off_ctrl(), ctrl_with_agc(1'b0));
+    write_zone_vga(test_zone, 128);
+  endtask
+
+  // ===========================================================================
+  // Loss-of-lock sum
+  // ===========================================================================
+  // Noise far above the signal clips the equalized samples through a long
+  // stretch of Track, and every group of 255 words sums the largest errors.
+  // TARGET.U is cut to 1 for these sectors, which leaves the PR4 levels at
+  // -2, 0 and 2, so a clipped sample is 61 or 62 from its level and a group
+  // can sum to about 120000. The first sector runs with the threshold at its
+  // top and must not lose lock. The second uses three quarters of the
+  // largest sum of the first, so a noisy group must declare loss of lock
+  // where the model does.
+  function nrc_sector_plan noisy_sector();
+    nrc_sector_plan plan = loop_plan(ExpectAny, 0.0, 4.0);
+    plan.writer     = new_writer(sector_bits);
+    plan.noise_bit  = plan.writer.data_start + 400;
+    plan.noise_snr  = LostSnr;
+    plan.hold_words = 64;
+    return plan;
+  endfunction
+
+  // IRQ_STATUS.LOCK against the model, then every flag cleared
+  task check_lock_flag(string what);
+    logic [31:0] data;
+    logic [31:0] expected = env.model.reg_read(nrc_off_irq_status());
+    env.reg_read(nrc_off_irq_status(), data);
+    if (data[nrc_irq_lock_shift()] !== expected[nrc_irq_lock_shift()])
+      fail_test($sformatf("%s: IRQ_STATUS.LOCK is %b, the model gives %b", what,
+                          data[nrc_irq_lock_shift()], expected[nrc_irq_lock_shift()]));
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+  endtask
+
+  task lock_sum();
+    nrc_sector_plan plan;
+    longint         sums[$];
+    longint         largest = 0;
+    int             first;
+    int             events;
+    int unsigned    threshold;
+
+    env.wait_quiet();
+    env.reg_write(nrc_off_lock_words(), LockGroup);
+    env.reg_write(nrc_off_lock_thresh(), 32'hFF_FFFF);
+    env.reg_write(nrc_off_target(), (target_word() & ~(32'h1F << nrc_target_u_shift())) |
+                  (32'd1 << nrc_target_u_shift()));
+
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    first  = env.model.word_log.size();
+    events = env.model.lock_events.size();
+    schedule(noisy_sector());
+    finish_plans();
+    lock_group_sums(first, sums);
+    foreach (sums[i]) begin
+      if (sums[i] > largest) largest = sums[i];
+      $display("lock sum: group %0d sums to %0d", i, sums[i]);
+    end
+    if (sums.size() < 2) fail_test("lock sum: fewer than two full groups in Track");
+    if (env.model.lock_events.size() != events)
+      fail_test("lock sum: the model lost lock with LOCK_THRESH at its top");
+    if (env.scoreboard.packets[$].cause == CauseLossOfLock)
+      fail_test("lock sum: LOSS_OF_LOCK with LOCK_THRESH at its top");
+    check_lock_flag("lock sum, LOCK_THRESH at its top");
+
+    threshold = int'(largest * 3 / 4);
+    env.wait_quiet();
+    env.reg_write(nrc_off_lock_thresh(), threshold);
+    events = env.model.lock_events.size();
+    plan = noisy_sector();
+    schedule(plan);
+    finish_plans();
+    if (env.model.lock_events.size() != events + 1)
+      fail_test($sformatf("lock sum: %0d declarations in the model at LOCK_THRESH %0d",
+                          env.model.lock_events.size() - events, threshold));
+    check_lock_flag($sformatf("lock sum, LOCK_THRESH %0d", threshold));
+    $display("lock sum: LOCK_THRESH %0d, packet of %0d bits ended with cause %0d", threshold,
+             env.scoreboard.packets[$].data.size(), env.scoreboard.packets[$].cause);
+
+    env.wait_quiet();
+    env.reg_write(nrc_off_target(), target_word());
+    env.reg_write(nrc_off_lock_words(), lock_words);
+    select_loop_zone(test_zone);
+  endtask
+
+  virtual task body();
+    void'($value$plusargs("zone=%d", test_zone));
+    setup_loops("eq_pr4_d20.txt", "table");
+    sector_bits = 8192;
+    program_sync();
+    select_loop_zone(test_zone);
+    fork
+      watch_code();
+    join_none
+    gain_error();
+    lock_sum();
+    check_loop_registers("at the end");
+  endtask
+
+endclass
