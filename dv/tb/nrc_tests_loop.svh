@@ -1291,7 +1291,7 @@ class nrc_test_loop_saturation extends nrc_loop_test;
   localparam int LockGroup = 255;
   localparam real LostSnr = -20.0;
 
-  int         test_zone = 15;
+  int         test_zone       = 15;
 
   // vga_code_o against the model, one word behind it
   bit         compare_code;
@@ -1375,8 +1375,8 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     code_high    = 0;
     compare_code = 1'b1;
 
-    plan = loop_plan(ExpectAny, 0.0, 4.0);
-    plan.writer = new_writer(sector_bits);
+    plan         = loop_plan(ExpectAny, 0.0, 4.0);
+    plan.writer  = new_writer(sector_bits);
     schedule(plan);
     finish_plans();
     check_loop_registers("after the gain sector");
@@ -1418,14 +1418,18 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     logic [31:0] expected = env.model.reg_read(nrc_off_irq_status());
     env.reg_read(nrc_off_irq_status(), data);
     if (data[nrc_irq_lock_shift()] !== expected[nrc_irq_lock_shift()])
-      fail_test($sformatf("%s: IRQ_STATUS.LOCK is %b, the model gives %b", what,
-                          data[nrc_irq_lock_shift()], expected[nrc_irq_lock_shift()]));
+      fail_test($sformatf(
+                "%s: IRQ_STATUS.LOCK is %b, the model gives %b",
+                what,
+                data[nrc_irq_lock_shift()],
+                expected[nrc_irq_lock_shift()]
+                ));
     env.reg_write(nrc_off_irq_status(), 32'h3F);
   endtask
 
   task lock_sum();
     nrc_sector_plan plan;
-    longint         sums[$];
+    longint         sums        [$];
     longint         largest = 0;
     int             first;
     int             events;
@@ -1434,8 +1438,9 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     env.wait_quiet();
     env.reg_write(nrc_off_lock_words(), LockGroup);
     env.reg_write(nrc_off_lock_thresh(), 32'hFF_FFFF);
-    env.reg_write(nrc_off_target(), (target_word() & ~(32'h1F << nrc_target_u_shift())) |
-                  (32'd1 << nrc_target_u_shift()));
+    env.reg_write(
+        nrc_off_target(),
+        (target_word() & ~(32'h1F << nrc_target_u_shift())) | (32'd1 << nrc_target_u_shift()));
 
     env.reg_write(nrc_off_irq_status(), 32'h3F);
     first  = env.model.word_log.size();
@@ -1458,12 +1463,15 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     env.wait_quiet();
     env.reg_write(nrc_off_lock_thresh(), threshold);
     events = env.model.lock_events.size();
-    plan = noisy_sector();
+    plan   = noisy_sector();
     schedule(plan);
     finish_plans();
     if (env.model.lock_events.size() != events + 1)
-      fail_test($sformatf("lock sum: %0d declarations in the model at LOCK_THRESH %0d",
-                          env.model.lock_events.size() - events, threshold));
+      fail_test($sformatf(
+                "lock sum: %0d declarations in the model at LOCK_THRESH %0d",
+                env.model.lock_events.size() - events,
+                threshold
+                ));
     check_lock_flag($sformatf("lock sum, LOCK_THRESH %0d", threshold));
     $display("lock sum: LOCK_THRESH %0d, packet of %0d bits ended with cause %0d", threshold,
              env.scoreboard.packets[$].data.size(), env.scoreboard.packets[$].cause);

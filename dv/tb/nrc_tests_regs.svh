@@ -500,13 +500,13 @@ class nrc_test_regs_irq extends nrc_servo_test;
   // SV_CTRL.DROP instead of IRQ_STATUS.SV_DROP, and irq_o stays disabled.
   task drop_clear_race(bit sv_ctrl = 1'b0);
     localparam int Windows = 5;
-    string       name = sv_ctrl ? "SV_CTRL.DROP clear race" : "drop clear race";
-    int unsigned address = sv_ctrl ? nrc_off_sv_ctrl() : nrc_off_irq_status();
-    logic [31:0] flag = sv_ctrl ? 32'(nrc_sv_ctrl_drop_mask()) : irq_bit(IrqSvDrop);
-    logic [31:0] clear = sv_ctrl ? flag | 32'(nrc_sv_ctrl_en_mask()) : flag;
-    longint      rise;
-    int          kept = 0;
-    int          cleared = 0;
+    string              name = sv_ctrl ? "SV_CTRL.DROP clear race" : "drop clear race";
+    int unsigned        address = sv_ctrl ? nrc_off_sv_ctrl() : nrc_off_irq_status();
+    logic        [31:0] flag = sv_ctrl ? 32'(nrc_sv_ctrl_drop_mask()) : irq_bit(IrqSvDrop);
+    logic        [31:0] clear = sv_ctrl ? flag | 32'(nrc_sv_ctrl_en_mask()) : flag;
+    longint             rise;
+    int                 kept = 0;
+    int                 cleared = 0;
 
     env.wait_quiet();
     set_enable(sv_ctrl ? '0 : irq_bit(IrqSvDrop), name);
@@ -895,7 +895,7 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
       #3ps;
       env.axis.set_mode(ReadyLow);
       for (int k = 0; k <= BufferPlaces; k++)
-        plan = empty_gate(ExpectReadEarly, early_gate_words());
+      plan = empty_gate(ExpectReadEarly, early_gate_words());
       plan.expect_kind = ExpectOverflow;
       fall = word_edge(plan.gate_end);
       latest = fall + handover;
@@ -913,9 +913,10 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
       finish_plans(1'b0);
       if (end_edges.size() != ends_before + BufferPlaces + 1) fail_test({what, ": packets lost"});
       for (int k = ends_before; k < end_edges.size(); k++)
-        if ((end_causes[k] == CauseOverflow) != (k == end_edges.size() - 1))
-          fail_test($sformatf("%s: packet %0d of the train has cause %0d", what, k - ends_before,
-                              end_causes[k]));
+      if ((end_causes[k] == CauseOverflow) != (k == end_edges.size() - 1))
+        fail_test($sformatf(
+                  "%s: packet %0d of the train has cause %0d", what, k - ends_before, end_causes[k]
+                  ));
       env.model.note_overflow(1);
 
       env.reg_read(nrc_off_irq_status(), data);
@@ -940,11 +941,10 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
         fail_test($sformatf("%s: irq_o is %b with flags 0x%02x", what, env.vif.irq, data));
     end
     if (kept == 0 || cleared == 0)
-      fail_test($sformatf(
-                "overflow clear race: %0d kept and %0d cleared, the sweep missed the set",
-                kept,
-                cleared
-                ));
+      fail_test(
+          $sformatf(
+          "overflow clear race: %0d kept and %0d cleared, the sweep missed the set", kept, cleared
+          ));
     $display("overflow clear race: %0d kept, %0d cleared", kept, cleared);
 
     env.scoreboard.allow_overflow = 1'b0;
@@ -984,15 +984,15 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
     env.reg_write(nrc_off_irq_status(), 32'h3F);
 
     for (int i = 0; i < LockSteps; i++) begin
-      string                 what = $sformatf("lock clear race step %0d", i);
-      time                   declared;
-      time                   delivered;
-      time                   launch;
-      time                   setup_edge;
-      time                   end_edge;
-      int                    events = lock_slots.size();
-      bit                    err;
-      logic           [31:0] data;
+      string        what = $sformatf("lock clear race step %0d", i);
+      time          declared;
+      time          delivered;
+      time          launch;
+      time          setup_edge;
+      time          end_edge;
+      int           events = lock_slots.size();
+      bit           err;
+      logic  [31:0] data;
 
       @(negedge env.vif.clk);
       #3ps;
@@ -1059,8 +1059,8 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
   // run. Counter r counts the packets whose port cause is causes[r]. Such a
   // packet is counted no earlier than the edge earliest[k] of its attempt k
   // and before the edge that accepts its last beat.
-  task read_while_counting(string name, int unsigned registers[$], int causes[$],
-                           time earliest[$], input int first_end);
+  task read_while_counting(string name, int unsigned registers[$], int causes[$], time earliest[$],
+                           input int first_end);
     nrc_timed_access_t reads[$];
     int unsigned base[$];
     logic [31:0] previous[$];
@@ -1094,8 +1094,9 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
     join
 
     if (end_edges.size() - first_end != earliest.size())
-      fail_test($sformatf("%s: %0d packets for %0d attempts", name, end_edges.size() - first_end,
-                          earliest.size()));
+      fail_test(
+          $sformatf(
+          "%s: %0d packets for %0d attempts", name, end_edges.size() - first_end, earliest.size()));
     foreach (reads[i]) begin
       nrc_timed_access_t access = reads[i];
       int                r = i % registers.size();
@@ -1124,17 +1125,17 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
     foreach (earliest[k])
       foreach (causes[r]) if (end_causes[first_end+k] == causes[r]) counted[r]++;
     foreach (registers[r])
-      env.reg_check(registers[r], base[r] + counted[r], $sformatf("%s, counter at 0x%03x after",
-                                                                  name, registers[r]));
+      env.reg_check(registers[r], base[r] + counted[r], $sformatf(
+                    "%s, counter at 0x%03x after", name, registers[r]));
     $display("%s: %0d reads over %0d attempts, %0d of them with a count in flight", name,
              reads.size(), earliest.size(), straddled);
   endtask
 
   // SERVO_EARLY gates and LOSS_OF_LOCK sectors, alternating
   task early_lock_counter_race();
-    int unsigned registers[$];
-    int          causes   [$];
-    time         earliest [$];
+    int unsigned registers [$];
+    int          causes    [$];
+    time         earliest  [$];
     int          first_end;
 
     lock_on_first_error(1'b1);
@@ -1169,12 +1170,12 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
   // it reaches the buffer, after its gate fall.
   task overflow_counter_race();
     localparam int Attempts = 14;
-    int unsigned registers[$];
-    int     causes[$];
-    time    earliest[$];
-    time    last_fall;
-    int     first_end;
-    int     cut = 0;
+    int unsigned registers [$];
+    int          causes    [$];
+    time         earliest  [$];
+    time         last_fall;
+    int          first_end;
+    int          cut = 0;
 
     narrow_window(1'b1);
     env.scoreboard.allow_overflow = 1'b1;
@@ -1199,8 +1200,9 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
     read_while_counting("OVERFLOW counter race", registers, causes, earliest, first_end);
     for (int k = first_end; k < end_edges.size(); k++) if (end_causes[k] == CauseOverflow) cut++;
     if (cut != Attempts - BufferPlaces)
-      fail_test($sformatf("OVERFLOW counter race: %0d packets cut, expected %0d", cut,
-                          Attempts - BufferPlaces));
+      fail_test($sformatf(
+                "OVERFLOW counter race: %0d packets cut, expected %0d", cut, Attempts - BufferPlaces
+                ));
     env.model.note_overflow(cut);
     env.scoreboard.allow_overflow = 1'b0;
     check_irq_registers("after the OVERFLOW counter race", irq_bit(IrqBad));
@@ -1281,7 +1283,8 @@ class nrc_test_regs_race extends nrc_test_regs_irq;
                   at_setup,
                   by_end
                   ));
-      if (access.data < previous) fail_test($sformatf("%s: %0d after %0d", what, access.data, previous));
+      if (access.data < previous)
+        fail_test($sformatf("%s: %0d after %0d", what, access.data, previous));
       previous = access.data;
       if (by_end != at_setup) straddled++;
     end
