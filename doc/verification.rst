@@ -462,10 +462,9 @@ as a file, a line range, an optional arm and a reason. They cover functions
 that are evaluated only at elaboration, the failure return of an elaboration
 check, and an illegal state code.
 
-The figures of the last run, with the waivers applied, are given in the
-following table. Without the waivers the totals are 92.1 % of lines and
-95.6 % of branches. The run takes about 7.5 minutes with two jobs, of which
-6.3 minutes are spent building.
+The figures of the last run (``make coverage``), with the waivers applied,
+are given in the following table. The run takes about 7.5 minutes with two
+jobs, of which 6.3 minutes are spent building.
 
 .. list-table::
    :header-rows: 1
@@ -484,41 +483,41 @@ following table. Without the waivers the totals are 92.1 % of lines and
      - 93 of 96 (96.9 %)
      - none
    * - ``eq``
-     - 81 of 85 (95.3 %)
+     - 85 of 85 (100 %)
      - 24 of 24 (100 %)
      - none
    * - ``frontend``
-     - 39 of 47 (83.0 %)
-     - 29 of 32 (90.6 %)
+     - 41 of 47 (87.2 %)
+     - 30 of 32 (93.8 %)
      - 2 of 2
    * - ``interp``
-     - 56 of 58 (96.6 %)
+     - 58 of 58 (100 %)
      - 19 of 19 (100 %)
      - none
    * - ``regs``
-     - 280 of 286 (97.9 %)
+     - 266 of 296 (89.9 %)
      - 72 of 72 (100 %)
      - none
    * - ``seq``
-     - 575 of 605 (95.0 %)
-     - 385 of 408 (94.4 %)
+     - 596 of 629 (94.8 %)
+     - 416 of 442 (94.1 %)
      - none
    * - ``servo``
      - 149 of 151 (98.7 %)
      - 58 of 60 (96.7 %)
      - none
    * - ``timing``
-     - 120 of 136 (88.2 %)
-     - 76 of 78 (97.4 %)
-     - 2 of 4
+     - 152 of 168 (90.5 %)
+     - 74 of 76 (97.4 %)
+     - 3 of 4
    * - ``nrc_top.sv``
      - 24 of 24 (100 %)
      - 2 of 2 (100 %)
      - none
    * - Total
-     - 1498 of 1566 (95.7 %)
-     - 784 of 817 (96.0 %)
-     - 4 of 6
+     - 1545 of 1632 (94.7 %)
+     - 814 of 849 (95.9 %)
+     - 5 of 6
 
 Most of the lines missed are saturation arms that no test drives (the
 frequency and step limits of the loop filter, the DC and gain accumulators of
@@ -533,8 +532,9 @@ line, which is taken whenever the delay is zero, as it is after a reset. The
 figures count them as missed.
 
 No row of the test plan names a cover point. The RTL holds the six ``NRC_COVER``
-points listed in the following table, and the testbench has no covergroups
-or cover properties of its own.
+points listed in the following table (hits from an earlier run, and from
+``loop_saturation`` for the gain point), and the testbench has no
+covergroups or cover properties of its own.
 
 .. list-table::
    :header-rows: 1
@@ -557,13 +557,16 @@ or cover properties of its own.
      - 55576
    * - ``GainErrSaturates_C``
      - ``nrc_timing_loop``
-     - 0
+     - 4337 (``loop_saturation``)
    * - ``LockSumSaturates_C``
      - ``nrc_timing_loop``
      - 0
 
-The two saturation points of the timing loop are never hit, so the last run
-fails although both totals are above 90 %.
+``LockSumSaturates_C`` marks a word sum of slicer error magnitudes above
+2047. With the PR4 and EPR4 targets a word sum stays below that, and only a
+target with larger coefficients and a large unit could reach it, which no
+test programs yet. The point is never hit, so the run fails although both
+totals are above 90 %.
 
 Mutants
 =======

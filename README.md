@@ -80,7 +80,7 @@ Each figure names the make target that measured it.
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 to 1.05 over eight seeds | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | 95.7 % of lines, 96.0 % of branches; 4 of 6 cover points hit | `make coverage` |
+| RTL coverage | 90 % of lines and branches | 94.7 % of lines, 95.9 % of branches; 5 of 6 cover points hit | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 30 killed, 2 waived, 22 and 41 proved equivalent, 40 proved equal up to the servo MAC inputs (the rest by argument), 38 caught only by a formal check | `make mutants`, `make formal` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +211 ps, no failing endpoint | `make synth` |
 | Worst hold slack, fast corner, before placement | 0 ps or more | +28 ps | `make synth` |
@@ -109,7 +109,7 @@ The open items are the following.
 | Last two data bits of a sector | With a pad of coded zeros, which the EPR4 target maps to silence, the last two data bits have half the minimum distance of an error event. The testbench writes such a pad; the specification leaves the pad pattern to the formatter |
 | Interrupt test, random initial state | `regs_irq 2` stops at a zone-0 acquisition failure at 30 dB with the PR4 taps that its loss-of-lock event needs, before its flags are checked |
 | Search restarted within eight words | A read gate that falls and rises again within the last window of a search keeps the previous search's find (tested); a second restart within those words, or a zone change between the fall and the rise, is not followed and has no test |
-| Cover points | `GainErrSaturates_C` and `LockSumSaturates_C` in the timing loop are never hit, so `make coverage` fails; coverage is not yet part of `make ci` |
+| Cover point | `LockSumSaturates_C` in the timing loop (a word sum of slicer errors above 2047, reachable only with a target of larger coefficients than PR4 or EPR4) is never hit, so `make coverage` fails; coverage is not yet part of `make ci` |
 | Mutant 38 | Killed only by the formal check `make formal-servo-scale`; Verilator reads the out-of-range bit as zero, so no simulation test can see it |
 | Cell count | About three times the plan estimate; no area work has been done |
 | Place and route | Not run |
