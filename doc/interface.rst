@@ -615,13 +615,17 @@ The selected gain set is the zone's acquisition set in Acquire and its
 tracking set in Track. The gains are those of the zone selected at the
 attempt's start and apply from the start word's slot on, so the last words
 of one attempt still use its own gains when the next attempt starts in
-another zone. Each gain is a mantissa ``k`` (8 bits) and an exponent
-``e`` (5 bits). Indices below count slots. For an active word in slot *w*
+another zone. Each gain is an unsigned mantissa ``k`` (8 bits) and a signed
+exponent ``e`` (5 bits, two's complement, -16 to 15), and its value is
+``k·2^-e``. A negative exponent shifts left, so the gains of the lowest zones,
+which need more than the largest mantissa, can be written. Indices below
+count slots. With ``scale(x, e)`` equal to ``x >>> e`` for ``e >= 0`` and to
+``x << -e`` for ``e < 0``, for an active word in slot *w*
 
 .. code-block:: text
 
-   prop_w  = (M_w · kp) >>> ep                       step LSB (2^-22)
-   F_{w+1} = sat_32(F_w + ((M_w · ki) >>> ei))       F LSB (2^-30)
+   prop_w  = sat_26(scale(M_w · kp, ep))                      step LSB (2^-22)
+   F_{w+1} = sat_32(F_w + sat_32(scale(M_w · ki, ei)))        F LSB (2^-30)
 
 and for an inactive word ``prop_w = 0`` and ``F_{w+1} = F_w``. The integrator
 ``F`` is the frequency offset in units of 2^-30 samples per bit. The loop
@@ -1285,10 +1289,12 @@ unmapped.
      - ZONE_ACQz
      - RW
      - [7:0] KP, [12:8] EP, [23:16] KI, [28:24] EI, acquisition gains
+       (EP and EI signed)
    * - 0x110 + 32z
      - ZONE_TRKz
      - RW
      - [7:0] KP, [12:8] EP, [23:16] KI, [28:24] EI, tracking gains
+       (EP and EI signed)
    * - 0x114 + 32z
      - ZONE_THRESHz
      - RW

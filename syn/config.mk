@@ -46,3 +46,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# Hold is repaired with a small margin, so the fast corner keeps positive
+# slack after the detailed route moves the clock tree
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 0

@@ -63,7 +63,8 @@ set_load $output_load [all_outputs]
 # ------------------------------------------------------------------------------
 # Resets
 # ------------------------------------------------------------------------------
-# Recovery and removal are left untimed before placement, because the reset
-# nets have no buffer tree yet and both resets are released through two-flop
-# synchronizers. They must be timed again once the reset tree is built.
-set_false_path -to [all_registers -async_pins]
+# Recovery and removal are left untimed in synthesis alone, because the reset
+# nets have no buffer tree yet. Layout times them on the built reset tree.
+if {![info exists ::env(NRC_LAYOUT)]} {
+  set_false_path -to [all_registers -async_pins]
+}

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # ==============================================================================
-# synth.sh : ASAP7 synthesis and static timing
+# synth.sh : ASAP7 synthesis, static timing and layout
 # ==============================================================================
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow=${FLOW_HOME:-/opt/orfs/flow}
-work=$root/build/synth
+stage=${STAGE:-synth}
+work=${WORK:-$root/build/$stage}
 
 top=${1:-nrc_top}
 shift || true
@@ -48,9 +49,16 @@ flow_make=(make -C "$flow" --no-print-directory
   DESIGN_NAME="$top"
   VERILOG_FILES="$verilog_files"
   VERILOG_INCLUDE_DIRS="$verilog_include_dirs"
-  NUM_CORES=4)
+  NUM_CORES="${NUM_CORES:-4}")
 
 mkdir -p "$work/reports"
+
+# Layout runs the stock flow to the end and leaves the reports to pnr_report.py
+if [[ $stage == layout ]]; then
+  NRC_LAYOUT=1 "${flow_make[@]}" finish
+  exit 0
+fi
+
 "${flow_make[@]}" synth
 
 # The flow only warns when a latch is inferred
