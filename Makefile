@@ -33,7 +33,7 @@ space         := $(subst ,, )
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt formal-servo-gate \
-        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1 \
+        formal-servo-scale mutants mutants-draw synth pnr pnr-report clean benches $(BENCHES) accept-ber accept-uc1 \
         coverage coverage-report
 
 all: lint elab test
@@ -228,6 +228,36 @@ SYNTH_F   ?= $(TOP_F)
 
 synth:
 	bash syn/synth.sh $(SYNTH_TOP) $(SYNTH_F)
+
+# ------------------------------------------------------------------------------
+# Layout on ASAP7 at 2.5 ns, unit by unit (outside CI)
+# ------------------------------------------------------------------------------
+# The whole design is far beyond what the flow routes on this machine, so
+# each unit is laid out alone with the same config.mk and SDC, the detector
+# as one engine. make pnr-<unit> lays out one unit, make pnr-report reads
+# the routed units and fails on a miss or a missing report.
+PNR_WORK  ?= $(abspath $(BUILD))/pnr
+PNR_UNITS ?= det_engine timing_loop nco acq equalizer framer servo interp frontend regfile
+
+pnr_det_engine  := rtl/common/common.f rtl/det/det.f
+pnr_timing_loop := rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f
+pnr_nco         := rtl/common/common.f rtl/timing/timing.f
+pnr_acq         := rtl/common/common.f rtl/seq/seq.f
+pnr_equalizer   := rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f
+pnr_framer      := rtl/common/common.f rtl/seq/seq.f
+pnr_servo       := rtl/common/common.f rtl/servo/servo.f
+pnr_interp      := rtl/common/common.f rtl/interp/interp.f
+pnr_frontend    := rtl/common/common.f rtl/frontend/frontend.f
+pnr_regfile     := rtl/common/common.f rtl/regs/regs.f
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-%:
+	STAGE=layout WORK=$(PNR_WORK)/nrc_$* bash syn/synth.sh nrc_$* $(pnr_$*)
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(foreach unit,$(PNR_UNITS),nrc_$(unit)=$(PNR_WORK)/nrc_$(unit))
 
 clean:
 	rm -rf $(BUILD)

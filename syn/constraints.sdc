@@ -31,8 +31,12 @@ set driving_cell       BUFx2_ASAP7_75t_R
 set output_load        3.9
 
 # APB ports, the APB reset and the interrupt belong to pclk_i
+# A unit laid out alone has no pclk_i, and its ports all belong to clk_i
 proc port_clock {port} {
   set name [get_full_name $port]
+  if {[llength [get_clocks -quiet pclk_i]] == 0} {
+    return clk_i
+  }
   if {[string match apb_* $name] || $name eq "preset_ni" || $name eq "irq_o"} {
     return pclk_i
   }
