@@ -618,7 +618,8 @@ of one attempt still use its own gains when the next attempt starts in
 another zone. Each gain is an unsigned mantissa ``k`` (8 bits) and a signed
 exponent ``e`` (5 bits, two's complement, -16 to 15), and its value is
 ``k·2^-e``. A negative exponent shifts left, so the gains of the lowest zones,
-which need more than the largest mantissa, can be written. Indices below
+which need more than the largest mantissa, can be written. For example KI
+0xC0 with EI 0x1D (-3) gives 192·2^3 = 1536. Indices below
 count slots. With ``scale(x, e)`` equal to ``x >>> e`` for ``e >= 0`` and to
 ``x << -e`` for ``e < 0``, for an active word in slot *w*
 
@@ -646,7 +647,8 @@ Gain loop
 
 With ``CTRL.AGC_EN`` = 1 the gain integrator ``A`` (UQ8.8, 16 bits) takes
 ``A = sat_u16(A - sat_16((G_w · kg) >>> eg))`` for every active word, with ``kg`` and
-``eg`` from AGC_GAIN. The update for the word in slot *t* lands at edge
+``eg`` from AGC_GAIN. The exponents of AGC_GAIN are unsigned (0 to 31), unlike
+those of the timing loop. The update for the word in slot *t* lands at edge
 *t* + 9 and ``vga_code_o`` carries the upper byte of ``A`` from edge *t* +
 10. In Search each window whose magnitude passes the threshold updates ``A =
 sat_u16(A + sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the twelfth edge
@@ -1163,7 +1165,7 @@ unmapped.
      - AGC_GAIN
      - RW
      - [7:0] KG, [12:8] EG, decision-directed gain; [23:16] KT, [28:24] ET,
-       tone gain in Search
+       tone gain in Search (EG and ET unsigned)
    * - 0x034
      - LOCK_WORDS
      - RW
