@@ -29,29 +29,63 @@ module nrc_loop_filter
 );
 
   localparam int unsigned ProductWidth = PhaseSumWidth + MantWidth;
+  localparam int unsigned ScaledWidth = ProductWidth + LeftShiftMax;
   localparam int unsigned FreqShift = FreqWidth - StepWidth;
   localparam int unsigned RawWidth = StepWidth + 4;
 
   localparam logic [StepWidth-1:0] StepReset = 24'h80_0000;
   localparam logic signed [FreqWidth-1:0] FreqMax = {1'b0, {(FreqWidth - 1) {1'b1}}};
   localparam logic signed [FreqWidth-1:0] FreqMin = {1'b1, {(FreqWidth - 1) {1'b0}}};
+  localparam logic signed [PropWidth-1:0] PropMax = {1'b0, {(PropWidth - 1) {1'b1}}};
+  localparam logic signed [PropWidth-1:0] PropMin = {1'b1, {(PropWidth - 1) {1'b0}}};
 
   typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
+  typedef logic signed [PropWidth-1:0] prop_t;
+  typedef logic signed [FreqWidth-1:0] freq_t;
   typedef logic signed [RawWidth-1:0] raw_step_t;
 
   // ===========================================================================
   // Gain stage (e8)
   // ===========================================================================
-  // The exponent shifts the whole product, so the rounding toward minus
-  // infinity happens once per word.
+  // The product is placed LeftShiftMax bits up and shifted right by the
+  // exponent plus LeftShiftMax, which is the exponent with its sign bit
+  // inverted. One right shifter then serves both signs, and the rounding
+  // toward minus infinity happens once per word.
+  function automatic scaled_t scale(product_t product, gain_exp_t exponent);
+    logic [GainExpWidth-1:0] amount;
+    amount = {~exponent[GainExpWidth-1], exponent[GainExpWidth-2:0]};
+    return (scaled_t'(product) <<< LeftShiftMax) >>> amount;
+  endfunction
+
+  function automatic prop_t saturate_prop(scaled_t value);
+    if (value > scaled_t'(PropMax)) begin
+      return PropMax;
+    end else if (value < scaled_t'(PropMin)) begin
+      return PropMin;
+    end
+    return PropWidth'(value);
+  endfunction
+
+  function automatic freq_t saturate_freq(scaled_t value);
+    if (value > scaled_t'(FreqMax)) begin
+      return FreqMax;
+    end else if (value < scaled_t'(FreqMin)) begin
+      return FreqMin;
+    end
+    return FreqWidth'(value);
+  endfunction
+
   gain_t    prop_gain;
   gain_t    integ_gain;
   product_t prop_product;
   product_t integ_product;
-  product_t prop_scaled;
-  product_t integ_scaled;
-  product_t prop_q;
-  product_t integ_q;
+  scaled_t  prop_scaled;
+  scaled_t  integ_scaled;
+  prop_t    prop_d;
+  freq_t    integ_d;
+  prop_t    prop_q;
+  freq_t    integ_q;
 
   assign prop_gain     = track_i ? trk_gain_i.prop : acq_gain_i.prop;
   assign integ_gain    = track_i ? trk_gain_i.integ : acq_gain_i.integ;
@@ -59,16 +93,19 @@ module nrc_loop_filter
   assign prop_product  = product_t'(phase_sum_i) * product_t'($signed({1'b0, prop_gain.mant}));
   assign integ_product = product_t'(phase_sum_i) * product_t'($signed({1'b0, integ_gain.mant}));
 
-  assign prop_scaled   = prop_product >>> prop_gain.exp;
-  assign integ_scaled  = integ_product >>> integ_gain.exp;
+  assign prop_scaled   = scale(prop_product, gain_exp_t'(prop_gain.exp));
+  assign integ_scaled  = scale(integ_product, gain_exp_t'(integ_gain.exp));
+
+  assign prop_d        = saturate_prop(prop_scaled);
+  assign integ_d       = saturate_freq(integ_scaled);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prop_q  <= '0;
       integ_q <= '0;
     end else if (active_i) begin
-      prop_q  <= prop_scaled;
-      integ_q <= integ_scaled;
+      prop_q  <= prop_d;
+      integ_q <= integ_d;
     end else begin
       prop_q  <= '0;
       integ_q <= '0;
@@ -167,26 +204,24 @@ module nrc_loop_filter
     return sum;
   endfunction
 
-  logic        [  FreqShift:0] low_sum;
-  logic signed [FreqWidth-1:0] integ_wide;
-  raw_step_t                   prop_term;
-  raw_step_t                   held_high;
-  raw_step_t                   integ_high;
-  raw_step_t                   load_high;
-  step_term_t                  step_term_next;
-  step_term_t                  step_term_load;
-  step_term_t                  flywheel_term_next;
-  step_term_t                  flywheel_term_load;
-  step_term_t                  step_term_used;
-  step_term_t                  flywheel_term_used;
-  logic        [StepWidth-1:0] step_d;
-  logic        [StepWidth-1:0] step_q;
+  logic       [  FreqShift:0] low_sum;
+  raw_step_t                  prop_term;
+  raw_step_t                  held_high;
+  raw_step_t                  integ_high;
+  raw_step_t                  load_high;
+  step_term_t                 step_term_next;
+  step_term_t                 step_term_load;
+  step_term_t                 flywheel_term_next;
+  step_term_t                 flywheel_term_load;
+  step_term_t                 step_term_used;
+  step_term_t                 flywheel_term_used;
+  logic       [StepWidth-1:0] step_d;
+  logic       [StepWidth-1:0] step_q;
 
-  assign integ_wide = FreqWidth'(integ_q);
   assign low_sum    = {1'b0, freq_q[FreqShift-1:0]} + {1'b0, integ_q[FreqShift-1:0]};
   assign prop_term  = raw_step_t'(prop_q);
   assign held_high  = raw_step_t'(freq_q >>> FreqShift);
-  assign integ_high = raw_step_t'(integ_wide >>> FreqShift);
+  assign integ_high = raw_step_t'(integ_q >>> FreqShift);
   assign load_high  = raw_step_t'(freq_add_i >>> FreqShift);
 
   always_comb begin
@@ -258,6 +293,46 @@ module nrc_loop_filter
   assign freq_high = raw_step_t'(freq_d >>> FreqShift);
   assign base_only = raw_step_t'($signed({1'b0, base_step_i}));
 
+  // Scaling as written, with a left shift for a negative exponent
+  function automatic longint reference_scale(product_t product, gain_exp_t exponent);
+    if (exponent < 0) begin
+      return longint'(product) <<< (-exponent);
+    end
+    return longint'(product) >>> exponent;
+  endfunction
+
+  function automatic longint clip(longint value, longint low, longint high);
+    if (value > high) begin
+      return high;
+    end else if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
+
+  longint prop_reference;
+  longint integ_reference;
+  logic   prop_clipped;
+  logic   integ_clipped;
+
+  assign prop_reference = reference_scale(prop_product, gain_exp_t'(prop_gain.exp));
+  assign integ_reference = reference_scale(integ_product, gain_exp_t'(integ_gain.exp));
+  assign prop_clipped = prop_scaled > scaled_t'(PropMax) || prop_scaled < scaled_t'(PropMin);
+  assign integ_clipped = integ_scaled > scaled_t'(FreqMax) || integ_scaled < scaled_t'(FreqMin);
+
+  `NRC_ASSERT(PropScaleMatches_A, longint'(prop_d) == clip(prop_reference, longint'(PropMin),
+                                                           longint'(PropMax)))
+  `NRC_ASSERT(IntegScaleMatches_A, longint'(integ_d) == clip(integ_reference, longint'(FreqMin),
+                                                             longint'(FreqMax)))
+  `NRC_ASSERT(PropHeldAtLimit_A, prop_clipped |-> (prop_d == PropMax || prop_d == PropMin))
+  `NRC_ASSERT(IntegHeldAtLimit_A, integ_clipped |-> (integ_d == FreqMax || integ_d == FreqMin))
+  `NRC_ASSERT(IntegratorAtMax_A,
+              (freq_over && !freq_clear_i && !freq_add_valid_i) |-> freq_d == FreqMax)
+  `NRC_ASSERT(IntegratorAtMin_A,
+              (freq_under && !freq_clear_i && !freq_add_valid_i) |-> freq_d == FreqMin)
+  `NRC_COVER(PropSaturates_C, active_i && prop_clipped)
+  `NRC_COVER(IntegTermSaturates_C, active_i && integ_clipped)
+  `NRC_COVER(IntegratorSaturates_C, freq_over || freq_under)
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
   `NRC_ASSERT(FlywheelInRange_A, flywheel_q >= StepMin && flywheel_q <= StepMax)
   `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_q == '0) |-> (flywheel_d == step_d))

@@ -46,7 +46,14 @@ package nrc_timing_pkg;
   // ---------------------------------------------------------------------------
   // Gains and the gain error
   // ---------------------------------------------------------------------------
+  // A loop-gain exponent is signed, and a negative one shifts left. The
+  // proportional term saturates to PropWidth bits of the step.
   localparam int unsigned MantWidth = 8;
+  localparam int unsigned GainExpWidth = 5;
+  localparam int unsigned LeftShiftMax = 1 << (GainExpWidth - 1);
+  localparam int unsigned PropWidth = 26;
   localparam int unsigned GainErrWidth = 16;  // S7.8
+
+  typedef logic signed [GainExpWidth-1:0] gain_exp_t;
 
 endpackage
