@@ -481,6 +481,17 @@ class nrc_model;
     return first + ZoneStride * z;
   endfunction
 
+  // loop terms, exponents signed
+  static function longint loop_prop(longint phase_sum, logic [31:0] gains);
+    longint product = phase_sum * longint'(gains[7:0]);
+    return nrc_sat(nrc_scale(product, nrc_sext(gains[12:8], 5)), 26);
+  endfunction
+
+  static function longint loop_integ(longint phase_sum, logic [31:0] gains);
+    longint product = phase_sum * longint'(gains[23:16]);
+    return nrc_sat(nrc_scale(product, nrc_sext(gains[28:24], 5)), 32);
+  endfunction
+
   static function int unsigned clamp_step(longint value);
     if (value < StepMin) return StepMin;
     if (value > StepMax) return StepMax;
@@ -1340,8 +1351,8 @@ class nrc_model;
     adapt_end(t, active && held_state == StateTrack);
     word_phase_sum[slot] = active ? phase_sum : 0;
     word_gain_sum[slot] = active ? gain_sum : 0;
-    word_prop[slot] = active ? (phase_sum * longint'(gains[7:0])) >>> gains[12:8] : 0;
-    word_integ[slot] = active ? (phase_sum * longint'(gains[23:16])) >>> gains[28:24] : 0;
+    word_prop[slot] = active ? loop_prop(phase_sum, gains) : 0;
+    word_integ[slot] = active ? loop_integ(phase_sum, gains) : 0;
 
     // loss-of-lock groups
     if (active && held_state == StateTrack && !lock_done && regs[AddrLockWords][7:0] != 0) begin

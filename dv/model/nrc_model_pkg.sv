@@ -175,6 +175,11 @@ package nrc_model_pkg;
     return value;
   endfunction
 
+  // A negative shift is a left shift.
+  function automatic longint nrc_scale(longint value, int shift);
+    return (shift >= 0) ? value >>> shift : value <<< -shift;
+  endfunction
+
   function automatic longint nrc_round(longint value, int shift);
     return (value + (longint'(1) <<< (shift - 1))) >>> shift;
   endfunction

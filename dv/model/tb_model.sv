@@ -194,7 +194,7 @@ module tb_model;
   // ===========================================================================
   task automatic check_adaptation();
     nrc_ref_adapt adapt = new();
-    int           history[10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
+    int           history       [10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
 
     // sums over one word, landing nine edges after its slot
     adapt.add_bit(5, history);
@@ -711,10 +711,44 @@ module tb_model;
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       // per-zone reset table of the specification
-      int          delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
-      int          windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
-      logic [31:0] acq_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
-      logic [31:0] trk_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+      int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+      int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      logic [31:0] acq_reset[16] = '{
+          32'h00FF00FF,
+          32'h00FF00FB,
+          32'h00FF00FE,
+          32'h00FF00FB,
+          32'h00FF00FF,
+          32'h00FF00E7,
+          32'h00FF00CB,
+          32'h00FF00B7,
+          32'h00FF00A5,
+          32'h00FF008E,
+          32'h00FF01D2,
+          32'h00FF01E6,
+          32'h00FF01D2,
+          32'h00FF01BC,
+          32'h00FF01B3,
+          32'h00DB0185
+      };
+      logic [31:0] trk_reset[16] = '{
+          32'h00FF00FF,
+          32'h00FF00FB,
+          32'h00FF00FE,
+          32'h00FF00FB,
+          32'h00FF00FF,
+          32'h00FF00E7,
+          32'h00FF00CB,
+          32'h01EA0192,
+          32'h009002DC,
+          32'h00B302E3,
+          32'h0099028C,
+          32'h01C90299,
+          32'h018702A8,
+          32'h01BD03BC,
+          32'h01B403B3,
+          32'h02DB0285
+      };
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
@@ -1935,9 +1969,20 @@ module tb_model;
   // ===========================================================================
   // Phase tracking after a load put a sixteenth of a bit late
   // ===========================================================================
-  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK
+  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK, exponents signed
   function automatic logic [31:0] loop_gains(int kp, int ep, int ki, int ei);
-    return (32'(ei) << 24) | (32'(ki) << 16) | (32'(ep) << 8) | 32'(kp);
+    return ((32'(ei) & 31) << 24) | (32'(ki) << 16) | ((32'(ep) & 31) << 8) | 32'(kp);
+  endfunction
+
+  // M·k·2^-e rounded down and limited to a signed width, in reals so that it
+  // does not share the shift and saturation code of the model
+  function automatic longint gain_term(longint phase_sum, int k, logic [4:0] e, int bits);
+    real exponent = e[4] ? real'(int'(e) - 32) : real'(int'(e));
+    real value = $floor(real'(phase_sum) * real'(k) * $pow(2.0, -exponent));
+    real limit = $pow(2.0, bits - 1);
+    if (value > limit - 1.0) value = limit - 1.0;
+    if (value < -limit) value = -limit;
+    return longint'(value);
   endfunction
 
   localparam logic [31:0] AcqGains = loop_gains(255, 0, 255, 0);
@@ -2679,11 +2724,10 @@ module tb_model;
   function automatic longint loop_term(longint x, logic [31:0] acq, logic [31:0] trk, bit integral);
     nrc_word_obs_t        entry = model.word_log[x];
     logic          [31:0] gains = (entry.state == StateAcquire) ? acq : trk;
-    longint               k = integral ? gains[23:16] : gains[7:0];
-    int                   e = integral ? gains[28:24] : gains[12:8];
     if (!entry.read_gate || entry.servo_gate) return 0;
     if (entry.state != StateAcquire && entry.state != StateTrack) return 0;
-    return (longint'(entry.phase_sum) * k) >>> e;
+    if (integral) return gain_term(entry.phase_sum, gains[23:16], gains[28:24], 32);
+    return gain_term(entry.phase_sum, gains[7:0], gains[12:8], 26);
   endfunction
 
   // Sector A starts in zone 0 and zone 1 is selected halfway through it.
@@ -2795,6 +2839,158 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Loop gains at the exponent limits
+  // ===========================================================================
+  typedef struct {
+    longint phase_sum;
+    int     k;
+    int     e;
+    longint prop;
+    longint integ;
+  } loop_case_t;
+
+  // Worked by hand: 3·255·2^16 = 50135040 is past 2^25, 129·255·2^16 =
+  // 2155806720 is past 2^31, and the right shifts round toward minus infinity.
+  task automatic check_loop_terms();
+    loop_case_t cases[$] = '{
+        '{3, 255, -16, 33554431, 50135040},
+        '{-3, 255, -16, -33554432, -50135040},
+        '{2, 255, -16, 33423360, 33423360},
+        '{128, 255, -16, 33554431, 2139095040},
+        '{129, 255, -16, 33554431, 2147483647},
+        '{-129, 255, -16, -33554432, -64'sd2147483648},
+        '{-2048, 255, -16, -33554432, -64'sd2147483648},
+        '{5, 7, -1, 70, 70},
+        '{-77, 200, 3, -1925, -1925},
+        '{-1000, 1, 15, -1, -1},
+        '{1000, 1, 15, 0, 0},
+        '{-32768, 255, 15, -255, -255},
+        '{2047, 255, 0, 521985, 521985},
+        '{0, 255, -16, 0, 0}
+    };
+    foreach (cases[i]) begin
+      logic   [31:0] gains = loop_gains(cases[i].k, cases[i].e, cases[i].k, cases[i].e);
+      longint        prop = nrc_model::loop_prop(cases[i].phase_sum, gains);
+      longint        integ = nrc_model::loop_integ(cases[i].phase_sum, gains);
+      check(prop == cases[i].prop && integ == cases[i].integ, $sformatf(
+            "loop terms: M %0d, k %0d, e %0d give %0d and %0d, expected %0d and %0d",
+            cases[i].phase_sum,
+            cases[i].k,
+            cases[i].e,
+            prop,
+            integ,
+            cases[i].prop,
+            cases[i].integ
+            ));
+    end
+  endtask
+
+  // One sector in zone 0, then F and the step of every slot after the load
+  // rebuilt from the logged sums. Returns how many slots had a saturated
+  // proportional term, a saturated integral term, F at a limit, and a
+  // nonzero term below one LSB in magnitude.
+  task automatic run_loop_limits(string label, real strength, logic [31:0] acq, logic [31:0] trk,
+                                 output int prop_limited, output int integ_limited,
+                                 output int freq_limited, output int small_terms);
+    real       period = zone_period(0) * 1.001;
+    int        start = 30;
+    longint    base = nrc_model::zone_step_reset(0);
+    rc_track   track;
+    nrc_load_t loads                                [$];
+    int        wrong = 0;
+    longint    first_wrong = -1;
+    int        checked = 0;
+
+    prop_limited  = 0;
+    integ_limited = 0;
+    freq_limited  = 0;
+    small_terms   = 0;
+
+    start_medium();
+    medium_gain = strength;
+    setup_loop(0, 0, 3, hit_threshold(16), acq, trk);
+    model.reg_write('h034, 0);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(3000, 1);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(2900 * period / 8.0), 1, 0);
+    drive_medium(20, 0, 0);
+
+    loads = model.loads;
+    check(loads.size() == 1, $sformatf("%s: %0d loads", label, loads.size()));
+    if (loads.size() != 1) return;
+
+    for (longint t = loads[0].slot + 1; t < model.word_log.size(); t++) begin
+      nrc_word_obs_t entry = model.word_log[t];
+      longint        previous = model.word_log[t-1].freq;
+      longint        integral = loop_term(t - 8, acq, trk, 1);
+      longint        prop = loop_term(t - 9, acq, trk, 0);
+      longint        freq = previous + integral;
+      longint        step = base + (previous >>> 8);
+
+      if (freq > 32'sh7FFF_FFFF) freq = 32'sh7FFF_FFFF;
+      if (freq < -longint'(32'sh7FFF_FFFF) - 1) freq = -longint'(32'sh7FFF_FFFF) - 1;
+      if (entry.read_gate && !entry.servo_gate) step += prop;
+      if (step < StepMin) step = StepMin;
+      if (step > StepMax) step = StepMax;
+
+      if (prop == 33554431 || prop == -33554432) prop_limited++;
+      if (integral == 32'sh7FFF_FFFF || integral == -longint'(32'sh7FFF_FFFF) - 1) integ_limited++;
+      if (entry.freq == 32'sh7FFF_FFFF || entry.freq == 32'sh8000_0000) freq_limited++;
+      if (integral == -1 || prop == -1) small_terms++;
+
+      if (longint'(entry.freq) != freq || longint'(entry.step) != step) begin
+        wrong++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+      checked++;
+    end
+    check(wrong == 0 && checked > 600, $sformatf(
+          "%s: %0d of %0d slots with F or the step off the rebuilt loop, first %0d",
+          label,
+          wrong,
+          checked,
+          first_wrong
+          ));
+  endtask
+
+  task automatic check_loop_limits();
+    int prop_limited;
+    int integ_limited;
+    int freq_limited;
+    int small_terms;
+
+    check_loop_terms();
+
+    // largest gains on a clipped signal, so every term and F saturate
+    run_loop_limits("loop limits high", 4.0, loop_gains(255, -16, 255, -16), loop_gains(
+                    255, -16, 255, -16), prop_limited, integ_limited, freq_limited, small_terms);
+    $display(
+        "[tb_model] loop limits high: %0d, %0d and %0d slots at the term, integral and F limits",
+        prop_limited, integ_limited, freq_limited);
+    check(prop_limited > 0 && integ_limited > 0 && freq_limited > 0, $sformatf(
+          "loop limits high: %0d, %0d and %0d slots at the limits",
+          prop_limited,
+          integ_limited,
+          freq_limited
+          ));
+
+    // smallest nonzero gains, so only negative sums leave a term
+    run_loop_limits("loop limits low", 1.0, loop_gains(1, 15, 1, 15), loop_gains(1, 15, 1, 15),
+                    prop_limited, integ_limited, freq_limited, small_terms);
+    $display("[tb_model] loop limits low: %0d slots with a term of -1", small_terms);
+    check(small_terms > 0 && prop_limited == 0 && integ_limited == 0, $sformatf(
+          "loop limits low: %0d terms of -1, %0d and %0d saturated",
+          small_terms,
+          prop_limited,
+          integ_limited
+          ));
+  endtask
+
+  // ===========================================================================
   // Zone fields written during an attempt
   // ===========================================================================
   // Preset mode in zone 2 with DELAY 4. STEP is written above the clamp one
@@ -2802,8 +2998,8 @@ module tb_model;
   // first attempt loads the old step and the second one 0x900000.
   task automatic check_latched_step();
     localparam int unsigned Preset = 'h4000;
-    int unsigned            expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
-    longint                 slot;
+    int unsigned expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
+    longint      slot;
 
     start_medium();
     model.reg_write('h004, 32'h0000_0412);
@@ -2820,11 +3016,24 @@ module tb_model;
       check(model.word_log[slot-1].state == StateIdle && model.word_log[slot].state == StatePreset,
             $sformatf("latched step: attempt %0d does not start in slot %0d", a, slot));
       check(model.word_log[slot].step == expected[a] && model.word_log[slot].phase == phase,
-            $sformatf("latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h", a,
-                      model.word_log[slot].step, model.word_log[slot].phase, expected[a], phase));
+            $sformatf(
+            "latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h",
+            a,
+            model.word_log[slot].step,
+            model.word_log[slot].phase,
+            expected[a],
+            phase
+            ));
       check(model.reg_read('h084) == expected[a] && model.reg_read('h098) == phase, $sformatf(
-            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h", a,
-            model.reg_read('h084), model.reg_read('h098)));
+            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h",
+            a,
+            model.reg_read(
+                'h084
+            ),
+            model.reg_read(
+                'h098
+            )
+            ));
       drive_medium(20, 0, 0);
     end
   endtask
@@ -2859,7 +3068,7 @@ module tb_model;
     start_medium();
     setup_loop(0, 0, 3, thresh, acq[0], trk[0], 4);
     model.reg_write('h020, 600);
-    tone = model.reg_read('h108);
+    tone  = model.reg_read('h108);
 
     // sector A, fields rewritten in its Search
     track = new(8.0 * (driven + 40) - 4.4 * period, period);
@@ -2902,13 +3111,21 @@ module tb_model;
       packet_bits(p, bits, bad, cause);
       foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
       check(!bad && bits.size() == 600 && wrong == 0, $sformatf(
-            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d", p, bits.size(), wrong,
-            cause));
+            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d",
+            p,
+            bits.size(),
+            wrong,
+            cause
+            ));
     end
     check_timeout_packet(1, "latched search");
     check(model.word_log[slot_c].state == StateSearch && model.word_log[slot_c].freq == 0,
-          $sformatf("latched search: sector C in state %0d with F %0d in slot %0d",
-                    model.word_log[slot_c].state, model.word_log[slot_c].freq, slot_c));
+          $sformatf(
+          "latched search: sector C in state %0d with F %0d in slot %0d",
+          model.word_log[slot_c].state,
+          model.word_log[slot_c].freq,
+          slot_c
+          ));
 
     // F and the step from the sums, with the gains each slot's attempt
     // latched and B at the zone step
@@ -2918,8 +3135,7 @@ module tb_model;
       nrc_word_obs_t entry = model.word_log[t];
       longint        integral = loop_term(t - 8, acq[set_f], trk[set_f], 1);
       longint        step = longint'(step0) + (model.word_log[t-1].freq >>> 8);
-      if (entry.read_gate && !entry.servo_gate)
-        step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
+      if (entry.read_gate && !entry.servo_gate) step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
       if (step < StepMin) step = StepMin;
       if (step > StepMax) step = StepMax;
       if (t - 8 < slot_b && integral != loop_term(t - 8, acq[1], trk[1], 1)) terms_a++;
@@ -2936,10 +3152,14 @@ module tb_model;
     end
     check(wrong_freq == 0 && wrong_step == 0, $sformatf(
           "latched search: %0d slots with F and %0d with the step off the latched gains, first %0d",
-          wrong_freq, wrong_step, first_wrong));
-    check(terms_a > 20 && terms_c > 20, $sformatf(
-          "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a,
-          terms_c));
+          wrong_freq,
+          wrong_step,
+          first_wrong
+          ));
+    check(
+        terms_a > 20 && terms_c > 20, $sformatf(
+        "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a, terms_c
+        ));
   endtask
 
   // ===========================================================================
@@ -3306,6 +3526,7 @@ module tb_model;
       check_gain_loop();
       check_gain_limits();
       check_latched_zone();
+      check_loop_limits();
       check_latched_step();
       check_latched_search();
       check_preset_start();
