@@ -1360,8 +1360,9 @@ to zero.
      - 0xFFFFFF
 
 The per-zone reset values are given in the following table. The loop gains
-are those derived for the nine-slot loop with the EPR4 target at PW50/T 2.0
-and 26 dB, and the window counts and delays keep the load ahead of the sync
+are those derived for the nine-slot loop, with their phase margins held for
+the detector gains of both the PR4 and the EPR4 target at PW50/T 2.0 from
+20 to 30 dB, and the window counts and delays keep the load ahead of the sync
 mark within the 64-word latency bound.
 
 .. list-table::
@@ -1376,83 +1377,83 @@ mark within the 64-word latency bound.
    * - 0
      - 10
      - 5
-     - 0x00FF00FF
-     - 0x00FF00FF
+     - 0x1E8C1FE3
+     - 0x1FB31FB5
    * - 1
      - 8
      - 2
-     - 0x00FF00FB
-     - 0x00FF00FB
+     - 0x1EC61FC4
+     - 0x1FFE1F9D
    * - 2
      - 8
      - 4
-     - 0x00FF00FE
-     - 0x00FF00FE
+     - 0x1EC91FB0
+     - 0x1FB300EB
    * - 3
      - 8
      - 5
-     - 0x00FF00FB
-     - 0x00FF00FB
+     - 0x1EC01F95
+     - 0x1FAB00C7
    * - 4
      - 8
      - 6
-     - 0x00FF00FF
-     - 0x00FF00FF
+     - 0x1EBA00FF
+     - 0x1FA500AA
    * - 5
      - 7
      - 7
-     - 0x00FF00E7
-     - 0x00FF00E7
+     - 0x1EA400E1
+     - 0x1F920096
    * - 6
      - 7
      - 7
-     - 0x00FF00CB
-     - 0x00FF00CB
+     - 0x1E9C00BD
+     - 0x1FC70097
    * - 7
      - 7
      - 8
-     - 0x00FF00B7
-     - 0x01EA0192
+     - 0x1E8C00AA
+     - 0x00FA01E3
    * - 8
      - 7
      - 9
-     - 0x00FF00A5
-     - 0x009002DC
+     - 0x1E8C0097
+     - 0x1FB401F2
    * - 9
      - 7
      - 9
-     - 0x00FF008E
-     - 0x00B302E3
+     - 0x1FCB01F6
+     - 0x1F8201C5
    * - 10
      - 6
      - 10
-     - 0x00FF01D2
-     - 0x0099028C
+     - 0x1FDE01EF
+     - 0x00C701A0
    * - 11
      - 6
      - 10
-     - 0x00FF01E6
-     - 0x01C90299
+     - 0x1FC901D7
+     - 0x00B2018F
    * - 12
      - 6
      - 11
-     - 0x00FF01D2
-     - 0x018702A8
+     - 0x1FA301AF
+     - 0x00D1018C
    * - 13
      - 6
      - 11
-     - 0x00FF01BC
-     - 0x01BD03BC
+     - 0x1FA201AE
+     - 0x009002E8
    * - 14
      - 6
      - 12
-     - 0x00FF01B3
-     - 0x01B403B3
+     - 0x1F8A0195
+     - 0x00B202EF
    * - 15
      - 6
      - 12
-     - 0x00DB0185
-     - 0x02DB0285
+     - 0x1F990192
+     - 0x008902C3
 
 A write to a register whose field a unit has latched (SECTOR_BITS,
 SPLIT_BITS, the sync settings, the zone at an attempt start, the servo
