@@ -305,7 +305,7 @@
 #define NRC_ZONE_TONE_VALUE_SHIFT           0u
 #define NRC_ZONE_TONE_VALUE_MASK            0x00FFFFFFu
 
-/* ZONE_ACQz, acquisition gains */
+/* ZONE_ACQz, acquisition gains, EP and EI in two's complement (-16 to 15) */
 #define NRC_ZONE_ACQ_KP_SHIFT               0u
 #define NRC_ZONE_ACQ_KP_MASK                0x000000FFu
 #define NRC_ZONE_ACQ_EP_SHIFT               8u
@@ -315,7 +315,7 @@
 #define NRC_ZONE_ACQ_EI_SHIFT               24u
 #define NRC_ZONE_ACQ_EI_MASK                0x1F000000u
 
-/* ZONE_TRKz, tracking gains */
+/* ZONE_TRKz, tracking gains, EP and EI in two's complement (-16 to 15) */
 #define NRC_ZONE_TRK_KP_SHIFT               0u
 #define NRC_ZONE_TRK_KP_MASK                0x000000FFu
 #define NRC_ZONE_TRK_EP_SHIFT               8u
