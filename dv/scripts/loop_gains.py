@@ -6,6 +6,7 @@
 
 import argparse
 import math
+import multiprocessing
 import os
 import sys
 
@@ -19,8 +20,18 @@ STEP_FRAC = 22
 FREQ_FRAC = 30
 LOOP_DELAY = 9
 MANTISSA_MAX = 255
-EXPONENT_MAX = 31
-EXPONENT_MIN = 0
+EXPONENT_MAX = 15
+EXPONENT_MIN = -16
+EXPONENT_BITS = 5
+
+# Worst frequency error (%) that the load left in 256 attempts at 20 dB,
+# from acq_stats +acq_zone=z +acq_count=256 +acq_detail, linear in the zone
+# between the measured zones
+LOAD_ERROR_20DB = {0: 0.204, 7: 0.254, 11: 0.279, 15: 0.146}
+
+# WIN_COUNT and DELAY reset values, written with the gains for +loop_gains
+WIN_COUNT_RESET = (10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6)
+DELAY_RESET = (5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12)
 
 
 # =============================================================================
@@ -83,13 +94,13 @@ def read_back(case, spb, late, snr, bits, rng):
     length = int(start + (bits + 8) * spb) + 16
     signal = np.zeros(length)
     reach = int(12 * pw50) + 1
-    for j in np.nonzero(np.diff(levels))[0] + 1:
-        centre = start + j * spb
-        low = max(0, int(centre) - reach)
-        high = min(length, int(centre) + reach)
-        time = np.arange(low, high)
-        step = (levels[j] - levels[j - 1]) / 2
-        signal[low:high] += amplitude * step / (1.0 + (2.0 * (time - centre) / pw50) ** 2)
+    edges = np.nonzero(np.diff(levels))[0] + 1
+    centres = start + edges * spb
+    steps = (levels[edges] - levels[edges - 1]) / 2
+    time = centres.astype(np.int64)[:, None] + np.arange(-reach, reach)[None, :]
+    pulses = amplitude * steps[:, None] / (1.0 + (2.0 * (time - centres[:, None]) / pw50) ** 2)
+    inside = (time >= 0) & (time < length)
+    np.add.at(signal, time[inside], pulses[inside])
     if snr is not None:
         signal += rng.normal(0.0, amplitude / 10.0 ** (snr / 20.0) * math.sqrt(spb), length)
     adc = np.clip(np.floor(signal + 0.5), -32, 31).astype(np.int64)
@@ -154,8 +165,8 @@ def gain_value(mantissa, exponent, frac):
 
 
 def quantize_gain(value, frac):
-    """Mantissa and exponent nearest to value, mantissa kept in [128, 255].
-    A negative exponent, a left shift, exists only with --uncapped."""
+    """Mantissa and exponent nearest to value, with the mantissa kept in
+    [128, 255] wherever the exponent range allows."""
     scaled = value * 2.0**frac
     if scaled <= 0.0:
         return 0, 0
@@ -166,6 +177,23 @@ def quantize_gain(value, frac):
         exponent += 1
     mantissa = int(math.floor(scaled * 2.0**exponent + 0.5))
     return min(mantissa, MANTISSA_MAX), exponent
+
+
+def field_word(prop, integ):
+    """ZONE_ACQz or ZONE_TRKz word, exponents in two's complement"""
+    mask = (1 << EXPONENT_BITS) - 1
+    return prop[0] | ((prop[1] & mask) << 8) | (integ[0] << 16) | ((integ[1] & mask) << 24)
+
+
+class Detector:
+    """Gain, word-sum noise and S-curve of one target in one zone at one SNR"""
+
+    def __init__(self, name, case, zone, snr, args, rng, curve=True):
+        spb = samples_per_bit(zone)
+        self.name = name
+        self.snr = snr
+        self.kd, self.noise = detector(case, spb, snr, args.bits, rng)
+        self.curve = s_curve(case, spb, snr, args.curve_bits, rng) if curve else None
 
 
 class Loop:
@@ -182,18 +210,15 @@ class Loop:
         self.kd = kd
         self.kp = kp
         self.ki = ki
-        self.curve = None
-        if curve is not None:
-            lates, means = curve
-            self.curve = np.interp(np.linspace(-0.5, 0.5, 1001), lates, means).tolist()
+        self.curve = curve
 
     def detect(self, phase):
         """Mean detector term per bit, linear or from the measured S-curve,
         which is taken as periodic in the bit."""
         if self.curve is None:
             return self.kd * phase
-        wrapped = phase - math.floor(phase + 0.5)
-        return self.curve[int((wrapped + 0.5) * (len(self.curve) - 1) + 0.5)]
+        wrapped = phase - np.floor(phase + 0.5)
+        return np.interp(wrapped, self.curve[0], self.curve[1])
 
     def open_loop(self, omega):
         zi = np.exp(-1j * omega)
@@ -218,7 +243,7 @@ class Loop:
         k1 = self.n * abs(self.kd) * self.kp * self.n / self.spb
         k2 = self.n * abs(self.kd) * self.ki * self.n / self.spb
         damping = k1 / (2.0 * math.sqrt(k2)) if k2 > 0 else float("inf")
-        stable = np.all(np.abs(self.poles()) < 1.0)
+        stable = bool(np.all(np.abs(self.poles()) < 1.0))
         return {"margin": margin, "bandwidth": bandwidth, "damping": damping,
                 "noise_gain": 2.0 * noise_word, "stable": stable}
 
@@ -236,231 +261,274 @@ class Loop:
         return np.roots(poly)
 
     def acquire(self, frequency_error, phase_error, words, track=None, switch=None):
-        """Phase per word after a load that left both errors. With a tracking
-        loop, words from `switch` on are scaled by its gains."""
-        step_error = np.zeros(words)
-        phase = np.zeros(words + 1)
-        detected = np.zeros(words)
-        integral = 0.0
-        phase[0] = phase_error
+        """Phase per word (rows) after loads that left the given errors
+        (columns). With a tracking loop, words from `switch` on are scaled
+        by its gains."""
+        frequency_error = np.atleast_1d(np.asarray(frequency_error, dtype=float))
+        phase = np.broadcast_to(np.asarray(phase_error, dtype=float),
+                                frequency_error.shape).copy()
+        trace = np.zeros((words, frequency_error.size))
+        detected = np.zeros((words, frequency_error.size))
+        integral = np.zeros(frequency_error.size)
         for w in range(words):
+            prop = 0.0
             if w >= LOOP_DELAY:
                 used = self if track is None or w - LOOP_DELAY < switch else track
                 integral += used.ki * self.n * detected[w - LOOP_DELAY]
                 prop = used.kp * self.n * detected[w - LOOP_DELAY]
-            else:
-                prop = 0.0
             # the detector gain is negative, so these terms oppose the error
-            step_error[w] = frequency_error * self.spb + integral + prop
-            detected[w] = self.detect(phase[w] + (self.n - 1.0) / 2.0 * step_error[w] / self.spb)
-            phase[w + 1] = phase[w] + self.n * step_error[w] / self.spb
-        return phase[:-1], step_error / self.spb
+            step_error = frequency_error * self.spb + integral + prop
+            trace[w] = phase
+            detected[w] = self.detect(phase + (self.n - 1.0) / 2.0 * step_error / self.spb)
+            phase = phase + self.n * step_error / self.spb
+        return trace
 
 
 # =============================================================================
 # Design
 # =============================================================================
-def loop_from(zone, kd, k1, damping, curve):
-    """Loop with the codes nearest to K1 and to the K2 of the damping, where
-    K1 and K2 are the phase corrections per word per bit of phase error of
-    the proportional and integral paths. Codes saturate at the field limits."""
+def codes_for(zone, kd, k1, damping):
+    """Codes nearest to the K1 and the K2 of the damping at detector gain
+    kd, where K1 and K2 are the phase corrections per word per bit of phase
+    error of the proportional and integral paths"""
     spb = samples_per_bit(zone)
     n = 8.0 / spb
     scale = n * abs(kd) * n / spb
     kp_code = quantize_gain(k1 / scale, STEP_FRAC)
     k1_real = gain_value(*kp_code, STEP_FRAC) * scale
     ki_code = quantize_gain((k1_real / (2.0 * damping)) ** 2 / scale, FREQ_FRAC)
-    loop = Loop(zone, kd, gain_value(*kp_code, STEP_FRAC), gain_value(*ki_code, FREQ_FRAC), curve)
-    return loop, kp_code, ki_code, k1_real
+    return kp_code, ki_code
 
 
-def recovers(loop, error, lever, track, switch, words=1200):
-    phase, _ = loop.acquire(error, error * lever, words, track, switch)
-    return np.max(np.abs(phase)) < 0.5 and abs(phase[-1]) < 0.02
+def loops_for(zone, codes, detectors):
+    kp = gain_value(*codes[0], STEP_FRAC)
+    ki = gain_value(*codes[1], FREQ_FRAC)
+    return [Loop(zone, d.kd, kp, ki, d.curve) for d in detectors]
 
 
-def pull_in(loop, lever, track=None, switch=None):
+def pull_in(loops, lever, tracks=None, switch=None, limit=0.008, points=160, words=1200):
     """Largest frequency error left by a load, with the phase error that its
-    extrapolation over `lever` bits adds, from which the loop returns
+    extrapolation over `lever` bits adds, from which every loop returns
     without passing half a bit. Both signs are tried."""
-    low, high = 0.0, 0.008
-    for _ in range(7):
-        middle = 0.5 * (low + high)
-        if all(recovers(loop, sign * middle, lever, track, switch) for sign in (1.0, -1.0)):
-            low = middle
-        else:
-            high = middle
-    return low
+    errors = np.linspace(limit / points, limit, points)
+    both = np.concatenate([errors, -errors])
+    reach = limit
+    for i, loop in enumerate(loops):
+        track = None if tracks is None else tracks[i]
+        trace = loop.acquire(both, both * lever, words, track, switch)
+        good = (np.max(np.abs(trace), axis=0) < 0.5) & (np.abs(trace[-1]) < 0.02)
+        good = good[:points] & good[points:]
+        bad = np.nonzero(~good)[0]
+        if len(bad):
+            reach = min(reach, errors[bad[0] - 1] if bad[0] > 0 else 0.0)
+    return reach
 
 
-def peak_error(loop, error, lever, track=None, switch=None):
-    phase, _ = loop.acquire(error, error * lever, 1200, track, switch)
-    return float(np.max(np.abs(phase)))
+def worst_margin(zone, codes, detectors):
+    margins = []
+    for loop in loops_for(zone, codes, detectors):
+        figures = loop.figures()
+        margins.append(figures["margin"] if figures["stable"] else -180.0)
+    return min(margins)
 
 
-def design_acquisition(zone, kd, curve, args):
-    """Widest pull-in over K1 and damping with the phase margin kept, then
-    the narrower noise bandwidth."""
+def design_acquisition(zone, low, span, required, args):
+    """Narrowest loop at the design damping, with its margin kept over the
+    span of detector gains, that pulls in the required error with every
+    target at the low SNR, or else the one with the widest pull-in"""
+    weakest = min(low, key=lambda d: abs(d.kd))
     best = None
-    for damping in (0.5, 0.7, 1.0, 1.4):
-        for k1 in np.geomspace(5e-3, 0.5, 24):
-            loop, kp_code, ki_code, k1_real = loop_from(zone, kd, k1, damping, curve)
-            figures = loop.figures()
-            if not figures["stable"] or figures["margin"] < args.acq_margin:
-                continue
-            reach = pull_in(loop, args.lever)
-            key = (round(reach, 4), -figures["bandwidth"])
-            if best is None or key > best[0]:
-                best = (key, loop, kp_code, ki_code, k1_real, figures, reach)
+    for k1 in np.geomspace(5e-3, 0.6, 40):
+        codes = codes_for(zone, weakest.kd, k1, args.acq_damping)
+        margin = worst_margin(zone, codes, span)
+        if margin < args.acq_margin:
+            continue
+        reach = pull_in(loops_for(zone, codes, low), args.lever)
+        key = (reach >= required, -k1 if reach >= required else reach)
+        if best is None or key > best[0]:
+            best = (key, codes, k1, reach, margin)
     return best[1:]
 
 
-def design_tracking(zone, kd, curve, acq_loop, k1, reach, args):
-    """Narrowest loop with the tracking margin that keeps the pull-in of the
-    acquisition set when it takes over after ACQ_BITS, or else the one with
-    the widest pull-in."""
-    switch = int(args.acq_bits / acq_loop.n)
-    best = None
-    for damping in (0.7, 1.0, 1.4):
-        for ratio in (1.0, 1.25, 1.5, 2.0, 2.5, 3.0, 4.0, 6.0, 8.0):
-            loop, kp_code, ki_code, _ = loop_from(zone, kd, k1 / ratio, damping, curve)
-            figures = loop.figures()
-            if not figures["stable"] or figures["margin"] < args.trk_margin:
-                continue
-            kept = min(pull_in(acq_loop, args.lever, loop, switch), 0.95 * reach)
-            key = (round(kept, 4), -figures["bandwidth"])
-            if best is None or key > best[0]:
-                best = (key, loop, kp_code, ki_code, figures)
-    return best[1:]
+def design_tracking(zone, low, span, k1, args):
+    """Widest loop below the acquisition set, at the tracking damping, whose
+    margin reaches the tracking margin at every detector gain"""
+    weakest = min(low, key=lambda d: abs(d.kd))
+    for ratio in (1.0, 1.25, 1.5, 2.0, 2.5, 3.0, 4.0, 5.0, 6.0, 8.0):
+        codes = codes_for(zone, weakest.kd, k1 / ratio, args.trk_damping)
+        margin = worst_margin(zone, codes, span)
+        if margin >= args.trk_margin:
+            return codes, margin
+    return codes, margin
+
+
+def jitter(zone, codes, detectors):
+    """Linear rms jitter in bits from the word-sum noise, worst target"""
+    worst = 0.0
+    for loop, d in zip(loops_for(zone, codes, detectors), detectors):
+        phase_noise = d.noise / (loop.n * d.kd) ** 2
+        worst = max(worst, math.sqrt(phase_noise * loop.figures()["noise_gain"]))
+    return worst
 
 
 # =============================================================================
-# Replay of measured loads
+# Load errors
 # =============================================================================
-def read_loads(path, zone, snr):
-    """Phase (bits) and frequency error (fraction) of every load of a zone and
-    SNR in an acq_stats log run with +acq_detail."""
-    loads = []
-    with open(path) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) < 16 or fields[0] != "ACQ" or int(fields[2]) != zone:
-                continue
-            if abs(float(fields[4]) - snr) > 0.05:
-                continue
-            loads.append((float(fields[11]), float(fields[13]) / 100.0, fields[15]))
-    return loads
+def read_loads(paths, snr):
+    """Worst |frequency error| (%) of the loads per zone in acq_stats logs run
+    with +acq_detail"""
+    worst = {}
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) < 16 or fields[0] != "ACQ" or fields[1] != "zone":
+                    continue
+                if abs(float(fields[4]) - snr) > 0.05:
+                    continue
+                zone = int(fields[2])
+                worst[zone] = max(worst.get(zone, 0.0), abs(float(fields[13])))
+    return worst
 
 
-def replay(case, args):
-    """Runs the measured loads of one zone through the loop model with the
-    gains of the field ranges and with left shifts allowed, and counts the
-    loads from which the phase passes half a bit."""
-    global EXPONENT_MIN
-    loads = read_loads(args.replay, args.zone, args.snr)
-    if not loads:
-        print(f"no loads of zone {args.zone} at {args.snr:.1f} dB in {args.replay}")
-        return 1
-    rng = np.random.default_rng(args.seed)
-    spb = samples_per_bit(args.zone)
-    kd, _ = detector(case, spb, args.snr, args.bits, rng)
-    curve = s_curve(case, spb, args.snr, args.curve_bits, rng)
-    failed = sum(1 for load in loads if load[2] == "failed")
-    print(f"# zone {args.zone}, {len(loads)} loads at {args.snr:.1f} dB from {args.replay},"
-          f" {failed} failed in simulation")
-    print("gains     acq KP EP  KI EI  trk KP EP  KI EI  pull   slips")
-    for name, minimum in (("field", 0), ("shifted", -8)):
-        EXPONENT_MIN = minimum
-        acq_loop, acq_kp, acq_ki, k1, _, reach = design_acquisition(args.zone, kd, curve, args)
-        trk_loop, trk_kp, trk_ki, _ = design_tracking(args.zone, kd, curve, acq_loop, k1, reach,
-                                                      args)
-        switch = int(args.acq_bits / acq_loop.n)
-        slips = 0
-        for phase, frequency, _ in loads:
-            trace, _ = acq_loop.acquire(frequency, phase, 1200, trk_loop, switch)
-            slips += np.max(np.abs(trace)) >= 0.5
-        print(f"{name:8s}  {acq_kp[0]:3d} {acq_kp[1]:2d} {acq_ki[0]:3d} {acq_ki[1]:2d}  "
-              f"{trk_kp[0]:3d} {trk_kp[1]:2d} {trk_ki[0]:3d} {trk_ki[1]:2d}  "
-              f"{100 * pull_in(acq_loop, args.lever, trk_loop, switch):.3f}  {slips}")
-    return 0
+def required_error(zone, measured):
+    """Measured worst load error of the zone, linear between measured zones"""
+    zones = sorted(measured)
+    return float(np.interp(zone, zones, [measured[z] for z in zones])) / 100.0
+
+
+# =============================================================================
+# Report
+# =============================================================================
+def rst_detectors(rows):
+    lines = [".. list-table::", "   :header-rows: 1", "   :widths: 10 15 15 15 15 15 15", "",
+             "   * - Zone"]
+    for snr in ("20", "26", "30"):
+        lines += [f"     - EPR4 {snr} dB", f"     - PR4 {snr} dB"]
+    for row in rows:
+        lines.append(f"   * - {row['zone']}")
+        lines += [f"     - {abs(kd):.1f}" for kd in row["kd"]]
+    return "\n".join(lines)
+
+
+def rst_table(rows):
+    lines = [".. list-table::", "   :header-rows: 1", "   :widths: 6 12 12 9 8 8 9 8 8 8 8", "",
+             "   * - Zone", "     - ZONE_ACQ", "     - ZONE_TRK", "     - Acq. bandwidth",
+             "     - Acq. damping", "     - Acq. margin (deg)", "     - Trk. bandwidth",
+             "     - Trk. damping", "     - Trk. margin (deg)", "     - Pull-in 20 dB (%)",
+             "     - Pull-in 26 dB (%)"]
+    for row in rows:
+        lines += [f"   * - {row['zone']}",
+                  f"     - ``0x{row['acq_word']:08X}``",
+                  f"     - ``0x{row['trk_word']:08X}``",
+                  f"     - {row['acq_fig']['bandwidth']:.5f}",
+                  f"     - {row['acq_fig']['damping']:.2f}",
+                  f"     - {row['acq_margin']:.1f}",
+                  f"     - {row['trk_fig']['bandwidth']:.5f}",
+                  f"     - {row['trk_fig']['damping']:.2f}",
+                  f"     - {row['trk_margin']:.1f}",
+                  f"     - {100 * row['reach_low']:.3f}",
+                  f"     - {100 * row['reach_mid']:.3f}"]
+    return "\n".join(lines)
+
+
+def design_zone(zone, args, cases, measured):
+    """Both gain sets of one zone and their figures"""
+    rng = np.random.default_rng([args.seed, zone])
+    low = [Detector(name, case, zone, args.snr_low, args, rng) for name, case in cases]
+    mid = [Detector(name, case, zone, args.snr_mid, args, rng) for name, case in cases]
+    high = [Detector(name, case, zone, args.snr_high, args, rng, curve=False)
+            for name, case in cases]
+    span = low + high
+    required = required_error(zone, measured)
+    acq_codes, k1, reach, acq_margin = design_acquisition(zone, low, span, required, args)
+    trk_codes, trk_margin = design_tracking(zone, low, span, k1, args)
+    switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
+    weakest = min(low, key=lambda d: abs(d.kd))
+    return {
+        "zone": zone, "spb": samples_per_bit(zone),
+        "kd": [d.kd for d in low + mid + high],
+        "acq": acq_codes, "trk": trk_codes,
+        "acq_word": field_word(*acq_codes), "trk_word": field_word(*trk_codes),
+        "acq_fig": loops_for(zone, acq_codes, [weakest])[0].figures(),
+        "trk_fig": loops_for(zone, trk_codes, [weakest])[0].figures(),
+        "acq_margin": acq_margin, "trk_margin": trk_margin,
+        "required": required,
+        "reach_low": pull_in(loops_for(zone, acq_codes, low), args.lever,
+                             loops_for(zone, trk_codes, low), switch),
+        "reach_mid": pull_in(loops_for(zone, acq_codes, mid), args.lever,
+                             loops_for(zone, trk_codes, mid), switch),
+        "trk_jitter": jitter(zone, trk_codes, low),
+    }
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", default="dv/tests/cases/eq_epr4_d20.txt")
-    parser.add_argument("--snr", type=float, default=26.0)
+    parser.add_argument("--case", default="dv/tests/cases/eq_epr4_d20.txt",
+                        help="taps of the design target")
+    parser.add_argument("--other-case", default="dv/tests/cases/eq_pr4_d20.txt",
+                        help="taps of the other target, whose detector gain the margins cover")
+    parser.add_argument("--snr-low", type=float, default=20.0,
+                        help="SNR of the pull-in, damping and jitter")
+    parser.add_argument("--snr-mid", type=float, default=26.0, help="SNR of the second pull-in")
+    parser.add_argument("--snr-high", type=float, default=30.0,
+                        help="SNR of the strongest detector, for the margins")
     parser.add_argument("--bits", type=int, default=20000)
     parser.add_argument("--curve-bits", type=int, default=6000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--acq-damping", type=float, default=1.0)
+    parser.add_argument("--trk-damping", type=float, default=1.0)
     parser.add_argument("--acq-margin", type=float, default=20.0)
-    parser.add_argument("--trk-margin", type=float, default=45.0)
+    parser.add_argument("--trk-margin", type=float, default=35.0)
     parser.add_argument("--acq-bits", type=int, default=256, help="ACQ_BITS")
     parser.add_argument("--lever", type=float, default=60.0,
                         help="bits from the fit centre to the load")
-    parser.add_argument("--residual", type=float, default=0.001,
-                        help="frequency error left by the load, for the peak column")
-    parser.add_argument("--uncapped", action="store_true",
-                        help="allow left shifts, to see what the field limits cost")
-    parser.add_argument("--gains-out", help="write zone gains for +loop_gains")
-    parser.add_argument("--replay", help="acq_stats log with +acq_detail whose loads to replay")
-    parser.add_argument("--zone", type=int, default=0, help="zone of the replayed loads")
+    parser.add_argument("--loads", nargs="+",
+                        help="acq_stats logs with +acq_detail whose worst loads replace the"
+                             " measured table")
+    parser.add_argument("--zones", type=int, nargs="+", default=list(range(ZONES)))
+    parser.add_argument("--jobs", type=int, default=3, help="zones designed at once")
+    parser.add_argument("--gains-out",
+                        help="write zone gains, WIN32, WIN_COUNT and DELAY for +loop_gains")
+    parser.add_argument("--rst", action="store_true", help="print the table of doc/design.rst")
     args = parser.parse_args()
-    if args.replay:
-        return replay(read_case(args.case), args)
-    if args.uncapped:
-        global EXPONENT_MIN
-        EXPONENT_MIN = -8
 
-    case = read_case(args.case)
-    rng = np.random.default_rng(args.seed)
-    rows = []
-    for zone in range(ZONES):
-        spb = samples_per_bit(zone)
-        n = 8.0 / spb
-        kd, noise = detector(case, spb, args.snr, args.bits, rng)
-        curve = s_curve(case, spb, args.snr, args.curve_bits, rng)
-        phase_noise = noise / (n * kd) ** 2
-        acq_loop, acq_kp, acq_ki, k1, acq_fig, reach = design_acquisition(zone, kd, curve, args)
-        trk_loop, trk_kp, trk_ki, trk_fig = design_tracking(zone, kd, curve, acq_loop, k1, reach,
-                                                            args)
-        switch = int(args.acq_bits / acq_loop.n)
-        rows.append({
-            "zone": zone, "spb": spb, "kd": kd, "acq": (acq_kp, acq_ki), "trk": (trk_kp, trk_ki),
-            "acq_fig": acq_fig, "trk_fig": trk_fig,
-            "reach": pull_in(acq_loop, args.lever, trk_loop, switch),
-            "peak": peak_error(acq_loop, args.residual, args.lever, trk_loop, switch),
-            "acq_jitter": math.sqrt(phase_noise * acq_fig["noise_gain"]),
-            "trk_jitter": math.sqrt(phase_noise * trk_fig["noise_gain"]),
-        })
+    measured = dict(LOAD_ERROR_20DB)
+    if args.loads:
+        measured = read_loads(args.loads, args.snr_low)
+        if not measured:
+            print(f"no loads at {args.snr_low:.1f} dB in {' '.join(args.loads)}")
+            return 1
 
-    print(f"# case {args.case}, detector measured at {args.snr:.1f} dB")
-    print(f"# acquisition: widest pull-in with a margin of {args.acq_margin:.0f} deg or more;"
-          f" tracking: narrowest loop with a margin of {args.trk_margin:.0f} deg or more that keeps"
-          f" the pull-in when it takes over after {args.acq_bits} bits")
-    print(f"# pull: largest load frequency error (%) recovered without a slip, with the phase its"
-          f" extrapolation over {args.lever:.0f} bits adds; peak: phase error after"
-          f" {100 * args.residual:.2f} %; jit: linear rms jitter, bits")
-    print("zone  spb    Kd     acq KP EP  KI EI  BnT     zeta  PM    jit   | "
-          "trk KP EP  KI EI  BnT     zeta  PM    jit   | pull   peak   | ZONE_ACQ   ZONE_TRK")
+    cases = [("EPR4", read_case(args.case)), ("PR4", read_case(args.other_case))]
+    with multiprocessing.Pool(args.jobs) as pool:
+        rows = pool.starmap(design_zone, [(zone, args, cases, measured) for zone in args.zones])
     for row in rows:
         (akp, aep), (aki, aei) = row["acq"]
         (tkp, tep), (tki, tei) = row["trk"]
-        acq_word = akp | (aep << 8) | (aki << 16) | (aei << 24)
-        trk_word = tkp | (tep << 8) | (tki << 16) | (tei << 24)
-        a = row["acq_fig"]
-        t = row["trk_fig"]
-        print(f"{row['zone']:4d}  {row['spb']:.3f}  {row['kd']:6.1f}  "
-              f"{akp:3d} {aep:2d} {aki:3d} {aei:2d}  {a['bandwidth']:.5f} {a['damping']:.2f}  "
-              f"{a['margin']:4.1f}  {row['acq_jitter']:.3f} | "
-              f"{tkp:3d} {tep:2d} {tki:3d} {tei:2d}  {t['bandwidth']:.5f} {t['damping']:.2f}  "
-              f"{t['margin']:4.1f}  {row['trk_jitter']:.3f} | "
-              f"{100 * row['reach']:.3f}  {row['peak']:.3f}  | 0x{acq_word:08X} 0x{trk_word:08X}")
+        if not args.rst:
+            print(f"{row['zone']:4d}  {row['spb']:.3f}  Kd " +
+                  " ".join(f"{k:6.1f}" for k in row["kd"]) +
+                  f" | acq {akp:3d} {aep:3d} {aki:3d} {aei:3d} PM {row['acq_margin']:4.1f}"
+                  f" | trk {tkp:3d} {tep:3d} {tki:3d} {tei:3d} PM {row['trk_margin']:4.1f}"
+                  f" jit {row['trk_jitter']:.3f} | need {100 * row['required']:.3f}"
+                  f" pull {100 * row['reach_low']:.3f} {100 * row['reach_mid']:.3f}"
+                  f" | 0x{row['acq_word']:08X} 0x{row['trk_word']:08X}")
+
+    if args.rst:
+        print(rst_detectors(rows))
+        print()
+        print(rst_table(rows))
     if args.gains_out:
+        mask = (1 << EXPONENT_BITS) - 1
         with open(args.gains_out, "w") as handle:
             for row in rows:
                 (akp, aep), (aki, aei) = row["acq"]
                 (tkp, tep), (tki, tei) = row["trk"]
-                handle.write(f"{row['zone']} {akp} {aep} {aki} {aei} {tkp} {tep} {tki} {tei}\n")
+                zone = row["zone"]
+                handle.write(f"{zone} {akp} {aep & mask} {aki} {aei & mask}"
+                             f" {tkp} {tep & mask} {tki} {tei & mask}"
+                             f" 0 {WIN_COUNT_RESET[zone]} {DELAY_RESET[zone]}\n")
     return 0
 
 
