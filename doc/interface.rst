@@ -1378,27 +1378,27 @@ mark within the 64-word latency bound.
      - 10
      - 5
      - 0x1E8C1FE3
-     - 0x1FB31FB5
+     - 0x008C00E3
    * - 1
      - 8
      - 2
      - 0x1EC61FC4
-     - 0x1FFE1F9D
+     - 0x00C600C4
    * - 2
      - 8
      - 4
      - 0x1EC91FB0
-     - 0x1FB300EB
+     - 0x00C900B0
    * - 3
      - 8
      - 5
      - 0x1EC01F95
-     - 0x1FAB00C7
+     - 0x00C00095
    * - 4
      - 8
      - 6
      - 0x1EBA00FF
-     - 0x1FA500AA
+     - 0x00BA01FF
    * - 5
      - 7
      - 7
@@ -1408,7 +1408,7 @@ mark within the 64-word latency bound.
      - 7
      - 7
      - 0x1E9C00BD
-     - 0x1FC70097
+     - 0x1F8A01FC
    * - 7
      - 7
      - 8
@@ -1418,7 +1418,7 @@ mark within the 64-word latency bound.
      - 7
      - 9
      - 0x1E8C0097
-     - 0x1FB401F2
+     - 0x00FB01CA
    * - 9
      - 7
      - 9
