@@ -350,14 +350,15 @@ def design_acquisition(zone, low, span, required, args):
     return best[1:]
 
 
-def design_tracking(zone, low, span, k1, args):
+def design_tracking(zone, low, mid, span, k1, args):
     """Widest loop below the acquisition set, at the tracking damping, whose
-    margin reaches the tracking margin at every detector gain"""
+    margin reaches the tracking margin at every detector gain and whose
+    linear jitter at the middle SNR stays within its budget"""
     weakest = min(low, key=lambda d: abs(d.kd))
     for ratio in (1.0, 1.25, 1.5, 2.0, 2.5, 3.0, 4.0, 5.0, 6.0, 8.0):
         codes = codes_for(zone, weakest.kd, k1 / ratio, args.trk_damping)
         margin = worst_margin(zone, codes, span)
-        if margin >= args.trk_margin:
+        if margin >= args.trk_margin and jitter(zone, codes, mid) <= args.mid_jitter:
             return codes, margin
     return codes, margin
 
@@ -442,7 +443,7 @@ def design_zone(zone, args, cases, measured):
     span = low + high
     required = required_error(zone, measured)
     acq_codes, k1, reach, acq_margin = design_acquisition(zone, low, span, required, args)
-    trk_codes, trk_margin = design_tracking(zone, low, span, k1, args)
+    trk_codes, trk_margin = design_tracking(zone, low, mid, span, k1, args)
     switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
     weakest = min(low, key=lambda d: abs(d.kd))
     return {
@@ -481,6 +482,8 @@ def main():
     parser.add_argument("--acq-margin", type=float, default=20.0)
     parser.add_argument("--trk-margin", type=float, default=35.0)
     parser.add_argument("--acq-bits", type=int, default=256, help="ACQ_BITS")
+    parser.add_argument("--mid-jitter", type=float, default=0.015,
+                        help="linear rms jitter of the tracking set at the middle SNR, bits")
     parser.add_argument("--lever", type=float, default=60.0,
                         help="bits from the fit centre to the load")
     parser.add_argument("--loads", nargs="+",
