@@ -52,7 +52,7 @@ named.
      - ``M_w``, ``G_w`` and the slicer error sum
    * - Gain scaling
      - e8
-     - products with the gain mantissas and exponent shifts
+     - products with the gain mantissas, exponent shifts and saturation
    * - Loop filter and step
      - e9
      - ``F`` and the step the NCO uses from word *w* + 9
@@ -424,26 +424,190 @@ Loop gains
 
 Each zone has its own acquisition and tracking gains, because the
 phase-detector gain per word and the loop delay in bits both grow with the
-number of bits per word. The gains were derived with
-``dv/scripts/loop_gains.py`` from a per-word model of the second-order loop of
-the specification, with its nine slots of delay and the Mueller-Muller
-detector gain and S-curve measured through the bit-exact interpolator and the
-EPR4 equalizer at 26 dB. The EPR4 taps are used because the PR4 taps make bit
-errors at 26 dB even with the preset phase (about 5e-5 in zone 0), while the
-EPR4 taps make none in 2.2 million bits.
+number of bits per word. The reset values of ZONE_ACQz and ZONE_TRKz and the
+table below are produced by one command, which takes about two minutes on
+three cores:
 
-The acquisition set gives the widest pull-in with a phase margin of at least
-20 degrees. The pull-in is the largest frequency error left by the load, with
-the phase error that its extrapolation over 60 bits adds, from which the loop
-returns without a slip. The tracking set is the narrowest loop with a margin
-of at least 45 degrees that keeps that pull-in when it takes over after
-``ACQ_BITS`` = 256 bits. Register words, noise bandwidth (one-sided, as a
-fraction of the bit rate), damping and phase margin are listed in the
-following table.
+.. code-block:: text
+
+   python3 dv/scripts/loop_gains.py --rst
+
+The script models the loop of the specification per word, with its nine slots
+of delay. It measures the Mueller-Muller detector gain, the noise of the word
+sums and the S-curve through the bit-exact interpolator and equalizer, with
+the EPR4 and the PR4 taps of ``dv/tests/cases`` at PW50/T 2.0, at 20, 26 and
+30 dB. Its other input is the worst frequency error that the load left in 256
+``acq_stats`` attempts at 20 dB, which was 0.204, 0.254, 0.279 and 0.146 % in
+zones 0, 7, 11 and 15 and is interpolated between them. ``--loads`` takes
+these figures from new ``acq_stats +acq_detail`` logs instead, and
+``--gains-out`` writes the gains in the format of ``+loop_gains``.
+
+Design rules
+------------
+
+The detector gain depends more on the SNR than on the target. Slicer errors
+at 20 dB lower it to between a sixth (EPR4 in zone 0) and a half of its 30 dB
+value, while the two targets differ by less than a fifth at 30 dB. Both gain
+sets are therefore designed for a damping of 1.0 at the weaker of the two
+detectors at 20 dB, and their phase margins are checked at all four detector
+gains (both targets at 20 and 30 dB). The damping rises with the square root
+of the detector gain at higher SNR. The measured detector gains are listed in
+the following table, in phase-term units per bit per bit of phase.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 13 13 9 8 8 9 8 8 9
+   :widths: 10 15 15 15 15 15 15
+
+   * - Zone
+     - EPR4 20 dB
+     - PR4 20 dB
+     - EPR4 26 dB
+     - PR4 26 dB
+     - EPR4 30 dB
+     - PR4 30 dB
+   * - 0
+     - 22.3
+     - 46.4
+     - 134.1
+     - 116.1
+     - 143.6
+     - 124.6
+   * - 1
+     - 35.2
+     - 45.6
+     - 120.5
+     - 105.1
+     - 128.6
+     - 109.6
+   * - 2
+     - 37.3
+     - 39.3
+     - 122.0
+     - 103.6
+     - 128.6
+     - 109.2
+   * - 3
+     - 42.2
+     - 56.1
+     - 123.8
+     - 106.3
+     - 127.6
+     - 109.3
+   * - 4
+     - 47.9
+     - 49.0
+     - 119.2
+     - 101.5
+     - 126.6
+     - 104.6
+   * - 5
+     - 46.9
+     - 53.0
+     - 123.0
+     - 102.3
+     - 122.7
+     - 105.2
+   * - 6
+     - 54.9
+     - 57.8
+     - 118.8
+     - 98.4
+     - 121.4
+     - 102.8
+   * - 7
+     - 60.2
+     - 53.5
+     - 121.4
+     - 98.9
+     - 122.0
+     - 103.1
+   * - 8
+     - 59.8
+     - 61.4
+     - 114.2
+     - 98.2
+     - 116.0
+     - 99.4
+   * - 9
+     - 57.6
+     - 61.0
+     - 115.3
+     - 100.4
+     - 123.1
+     - 96.9
+   * - 10
+     - 60.0
+     - 59.5
+     - 117.5
+     - 96.8
+     - 119.0
+     - 97.1
+   * - 11
+     - 59.2
+     - 65.5
+     - 116.4
+     - 94.7
+     - 118.9
+     - 97.8
+   * - 12
+     - 67.1
+     - 65.2
+     - 114.1
+     - 93.0
+     - 117.4
+     - 91.9
+   * - 13
+     - 66.9
+     - 59.0
+     - 113.8
+     - 92.0
+     - 116.3
+     - 93.7
+   * - 14
+     - 62.0
+     - 63.1
+     - 113.4
+     - 91.9
+     - 113.8
+     - 91.6
+   * - 15
+     - 65.2
+     - 64.9
+     - 111.1
+     - 87.0
+     - 116.2
+     - 94.3
+
+The acquisition set is the narrowest loop with a phase margin of at least
+20 degrees at every detector gain that pulls in the worst load error at
+20 dB. The pull-in is the largest frequency error left by the load, with the
+phase error that its extrapolation over 60 bits adds, from which the loop
+returns without a slip, simulated with the measured S-curves of both targets.
+No zone reaches the worst load error, so in every zone the set with the
+widest pull-in within the margin is taken (section `Limits at 20 dB`_).
+
+The tracking set takes over after ``ACQ_BITS`` = 256 bits. It is the widest
+loop below the acquisition set, with the same damping, whose margin reaches
+35 degrees at every detector gain and whose linear jitter at 26 dB is at
+most 0.015 bit rms with either target. The jitter bound is that of the
+previous zone-0 tracking gains (KP 255, KI 255, both exponents 0), which made
+no bit error in use case one. The widest zone-0 set within the margin alone
+(0.021 bit) made a four-bit error at 26 dB in ``uc1_random 3``, so the bound
+narrows the tracking sets of zones 0 to 4, 6 and 8. Tracking sets two to
+eight times narrower than the acquisition sets, with ``ACQ_BITS`` written as
+1024 by the testbench, lowered the 26 dB jitter of ``track_jitter`` but raised
+its 20 dB jitter in zones 7 and 15 from 2.9 and 5.2 % to 4.6 and 9.8 % of a
+bit, because the slower loop lets the phase wander, so ``ACQ_BITS`` keeps its
+reset value of 256.
+
+Register words, noise bandwidth (one-sided, as a fraction of the bit rate)
+and damping at the weaker detector at 20 dB, the smallest phase margin over
+the four detector gains and the pull-in at 20 and 26 dB are listed in the
+following table. Exponent fields are in two's complement, so EP 0x1F is -1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 12 9 8 8 9 8 8 8 8
 
    * - Zone
      - ZONE_ACQ
@@ -454,187 +618,271 @@ following table.
      - Trk. bandwidth
      - Trk. damping
      - Trk. margin (deg)
-     - Pull-in (%)
+     - Pull-in 20 dB (%)
+     - Pull-in 26 dB (%)
    * - 0
-     - ``0x00FF00FF``
-     - ``0x00FE01FF``
-     - 0.00755
-     - 2.00
-     - 53.7
-     - 0.00331
+     - ``0x1E8C1FE3``
+     - ``0x008C00E3``
+     - 0.00182
      - 1.00
-     - 59.6
-     - 0.100
+     - 22.6
+     - 0.00083
+     - 1.00
+     - 55.2
+     - 0.035
+     - 0.155
    * - 1
-     - ``0x00FF00FB``
-     - ``0x00F500A7``
-     - 0.00813
-     - 2.06
-     - 51.3
-     - 0.00458
-     - 1.40
-     - 59.1
-     - 0.119
+     - ``0x1EC61FC4``
+     - ``0x00C600C4``
+     - 0.00317
+     - 1.00
+     - 25.6
+     - 0.00135
+     - 1.00
+     - 55.8
+     - 0.050
+     - 0.165
    * - 2
-     - ``0x00FF00FE``
-     - ``0x00FF01CB``
-     - 0.01108
-     - 2.29
-     - 44.2
-     - 0.00333
-     - 0.92
-     - 56.2
-     - 0.119
+     - ``0x1EC91FB0``
+     - ``0x00C900B0``
+     - 0.00354
+     - 1.00
+     - 21.3
+     - 0.00147
+     - 1.00
+     - 53.6
+     - 0.055
+     - 0.165
    * - 3
-     - ``0x00FF00FB``
-     - ``0x00CE01FB``
-     - 0.01645
-     - 2.52
-     - 35.1
-     - 0.00487
-     - 1.40
-     - 56.3
-     - 0.137
-   * - 4
-     - ``0x00FF00FF``
-     - ``0x00FF01AA``
-     - 0.02185
-     - 2.70
-     - 28.7
-     - 0.00369
-     - 0.90
-     - 52.9
-     - 0.137
-   * - 5
-     - ``0x00FF00E7``
-     - ``0x00FF019A``
-     - 0.02762
-     - 2.67
-     - 23.7
+     - ``0x1EC01F95``
+     - ``0x00C00095``
      - 0.00398
-     - 0.89
-     - 50.9
-     - 0.137
+     - 1.00
+     - 21.5
+     - 0.00161
+     - 1.00
+     - 53.4
+     - 0.060
+     - 0.160
+   * - 4
+     - ``0x1EBA00FF``
+     - ``0x00BA01FF``
+     - 0.00455
+     - 1.00
+     - 21.4
+     - 0.00177
+     - 1.00
+     - 53.0
+     - 0.060
+     - 0.160
+   * - 5
+     - ``0x1EA400E1``
+     - ``0x1F920096``
+     - 0.00433
+     - 1.00
+     - 22.0
+     - 0.00244
+     - 1.00
+     - 42.8
+     - 0.085
+     - 0.155
    * - 6
-     - ``0x00FF00CB``
-     - ``0x00FF0187``
-     - 0.02653
-     - 2.50
-     - 23.4
-     - 0.00396
-     - 0.83
-     - 48.7
-     - 0.137
+     - ``0x1E9C00BD``
+     - ``0x1F8A01FC``
+     - 0.00503
+     - 1.00
+     - 23.7
+     - 0.00274
+     - 1.00
+     - 43.7
+     - 0.085
+     - 0.155
    * - 7
-     - ``0x00FF00B7``
-     - ``0x01EA0192``
-     - 0.02573
-     - 2.38
-     - 23.1
-     - 0.00387
-     - 1.40
-     - 56.9
-     - 0.137
+     - ``0x1E8C00AA``
+     - ``0x00FA01E3``
+     - 0.00481
+     - 1.00
+     - 22.0
+     - 0.00263
+     - 1.00
+     - 42.5
+     - 0.085
+     - 0.155
    * - 8
-     - ``0x00FF00A5``
-     - ``0x009002DC``
-     - 0.02475
-     - 2.26
-     - 23.0
-     - 0.00323
+     - ``0x1E8C0097``
+     - ``0x00FB01CA``
+     - 0.00565
      - 1.00
-     - 54.4
-     - 0.137
-   * - 9
-     - ``0x00FF008E``
-     - ``0x00B302E3``
-     - 0.02465
-     - 2.10
-     - 22.3
-     - 0.00412
-     - 1.00
-     - 50.0
-     - 0.137
-   * - 10
-     - ``0x00FF01D2``
-     - ``0x0099028C``
-     - 0.01334
-     - 1.63
-     - 31.8
-     - 0.00289
-     - 0.70
-     - 46.2
-     - 0.125
-   * - 11
-     - ``0x00FF01E6``
-     - ``0x01C90299``
-     - 0.02357
-     - 1.89
-     - 21.6
-     - 0.00287
-     - 1.00
-     - 54.4
-     - 0.137
-   * - 12
-     - ``0x00FF01D2``
-     - ``0x018702A8``
-     - 0.02326
-     - 1.80
-     - 21.1
-     - 0.00319
-     - 1.40
-     - 56.9
-     - 0.137
-   * - 13
-     - ``0x00FF01BC``
-     - ``0x01BD03BC``
-     - 0.02284
-     - 1.70
-     - 20.7
-     - 0.00229
-     - 0.70
-     - 47.7
-     - 0.125
-   * - 14
-     - ``0x00FF01B3``
-     - ``0x01B403B3``
-     - 0.02265
-     - 1.66
-     - 20.3
-     - 0.00222
-     - 0.70
-     - 47.7
-     - 0.125
-   * - 15
-     - ``0x00DB0185``
-     - ``0x02DB0285``
-     - 0.01206
-     - 1.40
-     - 29.7
+     - 23.3
      - 0.00299
-     - 1.40
-     - 56.3
-     - 0.119
+     - 1.00
+     - 43.1
+     - 0.090
+     - 0.155
+   * - 9
+     - ``0x1FCB01F6``
+     - ``0x1F8201C5``
+     - 0.00443
+     - 1.00
+     - 25.4
+     - 0.00314
+     - 1.00
+     - 37.0
+     - 0.085
+     - 0.140
+   * - 10
+     - ``0x1FDE01EF``
+     - ``0x00C701A0``
+     - 0.00523
+     - 1.00
+     - 21.6
+     - 0.00277
+     - 1.00
+     - 41.9
+     - 0.085
+     - 0.145
+   * - 11
+     - ``0x1FC901D7``
+     - ``0x00B2018F``
+     - 0.00507
+     - 1.00
+     - 21.3
+     - 0.00266
+     - 1.00
+     - 42.0
+     - 0.090
+     - 0.140
+   * - 12
+     - ``0x1FA301AF``
+     - ``0x00D1018C``
+     - 0.00487
+     - 1.00
+     - 26.8
+     - 0.00337
+     - 1.00
+     - 37.9
+     - 0.080
+     - 0.140
+   * - 13
+     - ``0x1FA201AE``
+     - ``0x009002E8``
+     - 0.00470
+     - 1.00
+     - 22.4
+     - 0.00247
+     - 1.00
+     - 42.6
+     - 0.080
+     - 0.135
+   * - 14
+     - ``0x1F8A0195``
+     - ``0x00B202EF``
+     - 0.00451
+     - 1.00
+     - 26.2
+     - 0.00314
+     - 1.00
+     - 37.4
+     - 0.080
+     - 0.135
+   * - 15
+     - ``0x1F990192``
+     - ``0x008902C3``
+     - 0.00548
+     - 1.00
+     - 20.1
+     - 0.00277
+     - 1.00
+     - 40.8
+     - 0.080
+     - 0.135
 
-Field limits
-------------
+Limits at 20 dB
+---------------
 
-The acquisition integral gain is at its largest code (KI 255, EI 0) in every
-zone but 15, and the acquisition proportional gain is at or next to its
-largest code (KP 255, EP 0) in zones 0 to 4. The damping of 1.4 to 2.7 shows
-that the integral path is the weaker one. With both codes at their largest,
-the integral removes a frequency error with a time constant of about 256
-words whatever the zone, because ``F`` enters the step shifted right by 8.
-The pull-in is therefore 0.10 % in zone 0 and at most 0.137 % in any zone.
+The Mueller-Muller S-curve of either target peaks about 0.1 bit from the
+sampling point and falls to zero near 0.3 bit, because beyond that the
+slicer decisions are wrong. A frequency error ``e`` left by the load moves
+the phase by ``9·n·e`` bits before the loop answers, with ``n`` bits per
+word, and the extrapolation of the fit adds about ``60·e``. For the worst
+20 dB loads (0.15 to 0.28 %) this alone reaches 0.15 to 0.3 bit, so no gain
+pulls them in. At 20 dB the weak detector of zone 0 (EPR4 gain 22 against
+134 at 26 dB) and its noise limit the pull-in further, to 0.035 % with both
+gain sets, while the rms frequency error of the zone-0 loads at 20 dB is
+0.076 %.
+
+The failing cases of the closed-loop tests at 20 dB have these causes:
+
+* ``track_jitter 1``, zone 0: the load of the first sector left +0.136 % and
+  0.064 bit (four times the pull-in), and the phase slips at data bit 410
+  before the mark. The second sector (load -0.027 %) finds its mark but
+  slips at data bit 2521 in Track, where the weak and noisy zone-0 detector
+  lets the phase wander to half a bit. In zones 7 and 15 no bit slips, and
+  the rms jitter is 2.9 and 5.2 % of a bit.
+* ``ber_point 2`` (zone 0, no frequency offset, adaptation on): five of eight
+  sectors lose lock. Three loads left 0.113 to 0.144 % and one -0.077 %,
+  beyond the pull-in. The fourth (sector 3) left -0.027 %, yet in Track the
+  phase sits 0.1 to 0.2 bit late and walks to half a bit over 2,000 bits,
+  while the LMS taps become asymmetric (-20, -5 against -22, -2 around the
+  main pair). The adapting equalizer absorbs part of the sampling offset, so
+  the detector's weak restoring force at 20 dB does not hold the phase.
+* ``regs_irq 2``: its first sector runs in zone 0 at 30 dB with the PR4 taps
+  and the testbench's own zone table (WIN_COUNT 6, DELAY 1, KP and KI 255
+  with exponent 0), not the reset values. The gate rose 5.6 bits ahead of
+  the preamble, and the six-window fit left +0.216 % and 0.106 bit, twice
+  the 0.10 % pull-in of those gains with the PR4 detector, so the phase
+  slips at data bit 279. With the reset gains and windows of zone 0 the same
+  seed loads +0.111 % and 0.059 bit, stays within 0.115 bit and delivers the
+  sector without error. The PR4 detector is 13 % weaker than the EPR4 one at
+  30 dB, which the margins cover.
+
+Measured results
+----------------
+
+The tests below were run with ``+loop_gains`` naming a file that
+``loop_gains.py --gains-out`` wrote, which holds the reset gains, windows
+and delays of every zone, and with the testbench's ACQ_BITS of 256. Their
+results are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Result
+   * - ``track_jitter 1``
+     - 26 dB: 1.61, 1.81 and 1.58 % of a bit rms (zones 0, 7, 15). 20 dB:
+       zone 0 slips, 2.88 % (zone 7), 5.17 % (zone 15, no slip)
+   * - ``ber_point 2 +ber_bits=32768``
+     - 10.7 times the floating-point receiver's BER (zone 0), against 1.3
+   * - ``uc1_random 1`` to ``4``
+     - pass, 32 sectors each
+   * - ``acq_stats 1``
+     - pass
+   * - ``loop_response 1``, ``loop_saturation 1``
+     - pass
+   * - ``two_sectors_offset 1``, ``zone_extremes 1``, ``split_sector 1``
+     - pass
+   * - ``regs_irq 2 +verilator+rand+reset+2``
+     - every event passes. The register check after the final reset fails,
+       because the reference model still holds the previous reset gains
+
+Over 256 attempts with ``acq_stats +acq_count=256``, zone 0 failed 1 attempt
+at 26 dB and 72 at 20 dB, against 1 and 78 with the previous gains, and zone
+15 failed 0 and 13, against 0 and 15. The zone-0 failure at 26 dB follows a
+gate 4.1 bits ahead of the preamble, whose load left +0.160 % and 0.100 bit,
+just beyond the 0.155 % pull-in.
+
+Window counts
+-------------
 
 The preamble load leaves a frequency error that is largest in zone 0, where
-six windows of 16 samples span only 48 bits. The closed-loop tests therefore
-program longer fits (WIN_COUNT 8 in zones 0 to 4 and 7 in zones 5 to 9), as
-many windows as keep the load ahead of preamble bit 120 with the gate 8 bits
-into the preamble. Zones 0 to 6 also keep the acquisition gains in Track,
-because the frequency error is not yet pulled in after ``ACQ_BITS``. The
-measured load errors and acquisition failures at 256 attempts a point are
-listed in the following table.
+six windows of 16 samples span only 48 bits. The reset values therefore fit
+over more windows in the low zones (WIN_COUNT 10 in zone 0, 8 in zones 1 to
+4 and 7 in zones 5 to 9), as many as keep the load ahead of preamble bit 120
+with the gate 8 bits into the preamble. The load errors and acquisition
+failures measured with the previous gains at 256 attempts a point are listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -677,49 +925,13 @@ listed in the following table.
      - 0.059
      - 14 of 256
 
-Every zone-0 attempt at 26 dB whose load left more than 0.15 % failed, and
-none below 0.10 % did, as the pull-in predicts. A gate that rises 2 to 6 bits
+With the previous gains every zone-0 attempt at 26 dB whose load left more
+than 0.15 % failed, and none below 0.10 % did. A gate that rises 2 to 6 bits
 ahead of the preamble widens the frequency error of a zone-0 load to 0.072 to
 0.077 % rms with a bias of about +0.03 %, against 0.034 to 0.050 % for other
 placements, and most failed sectors of long ``uc1_random`` runs have such a
 gate. A PRE_THRESH of 0.9 of the full-window magnitude in place of 0.8 does
 not remove it.
-
-Allowing negative exponents, which shift left, lets the design reach a
-damping of 1.0. The following table compares both for zone 0 at 26 dB, with
-the 256 measured loads of the WIN_COUNT 8 run replayed through the loop model
-(``loop_gains.py --replay``).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 12 12 12 12 12
-
-   * - Exponents
-     - Acq. KP, EP
-     - Acq. KI, EI
-     - Trk. KP, EP
-     - Trk. KI, EI
-     - Pull-in (%)
-     - Slips in 256
-   * - 0 to 31
-     - 255, 0
-     - 255, 0
-     - 255, 1
-     - 254, 0
-     - 0.100
-     - 20
-   * - -8 to 31
-     - 206, -1
-     - 166, -4
-     - 137, 1
-     - 147, 1
-     - 0.169
-     - 3
-
-The integral gain that zone 0 needs is ``166·2^4`` = 2656, about ten times the
-largest code, and the proportional gain is 1.6 times the largest code. Even
-so, three of the 256 measured loads still slip, so the acquisition target of
-zone 0 also needs a more accurate load.
 
 Synthesis
 =========
