@@ -821,11 +821,13 @@ The failing cases of the closed-loop tests at 20 dB have these causes:
   the rms jitter is 2.9 and 5.2 % of a bit.
 * ``ber_point 2`` (zone 0, no frequency offset, adaptation on): five of eight
   sectors lose lock. Three loads left 0.113 to 0.144 % and one -0.077 %,
-  beyond the pull-in. The fourth (sector 3) left -0.027 %, yet in Track the
+  beyond the pull-in. The fifth (sector 3) left -0.027 %, yet in Track the
   phase sits 0.1 to 0.2 bit late and walks to half a bit over 2,000 bits,
-  while the LMS taps become asymmetric (-20, -5 against -22, -2 around the
-  main pair). The adapting equalizer absorbs part of the sampling offset, so
-  the detector's weak restoring force at 20 dB does not hold the phase.
+  because the detector's restoring force at that offset is weaker than its
+  noise. The adaptation is not the cause: with ``+adapt_off`` the same test
+  gives 15.0 times the floating-point BER and 0.28 bit rms, and zone 7 over
+  32 sectors (seed 3) gives 48.9 times and 0.155 bit without adaptation
+  against 23.7 times and 0.113 bit with it.
 * ``regs_irq 2``: its first sector runs in zone 0 at 30 dB with the PR4 taps
   and the testbench's own zone table (WIN_COUNT 6, DELAY 1, KP and KI 255
   with exponent 0), not the reset values. The gate rose 5.6 bits ahead of
@@ -866,12 +868,22 @@ results are listed in the following table.
    * - ``regs_irq 2 +verilator+rand+reset+2``
      - every event passes. The register check after the final reset fails,
        because the reference model still holds the previous reset gains
+   * - ``uc1_random +sectors=1000 +keep_going``, seeds 1 and 2
+     - 4 and 2 of 1,000 sectors fail, against 8 and 6 with the previous
+       gains
+   * - ``ber_point +ber_bits=2000000`` (seed 1), zones 0, 7, 15
+     - 10.8, 36.4 and 112 times the floating-point receiver's BER, with 54,
+       16 and 2 of 489 sectors lost and a Track jitter of 0.231, 0.132 and
+       0.104 bit rms. The previous gains gave 11.0, 61.6 and 211 with 53, 15
+       and 2 sectors lost and 0.227, 0.183 and 0.152 bit
 
 Over 256 attempts with ``acq_stats +acq_count=256``, zone 0 failed 1 attempt
 at 26 dB and 72 at 20 dB, against 1 and 78 with the previous gains, and zone
 15 failed 0 and 13, against 0 and 15. The zone-0 failure at 26 dB follows a
 gate 4.1 bits ahead of the preamble, whose load left +0.160 % and 0.100 bit,
-just beyond the 0.155 % pull-in.
+just beyond the 0.155 % pull-in. Every failed sector of the two long
+``uc1_random`` runs follows a load of 0.117 to 0.164 %, and five of the six
+had a gate that rose ahead of the preamble.
 
 Window counts
 -------------
