@@ -15,6 +15,12 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import eq_taps  # noqa: E402
 
+# Interpolator and equalizer rounding as eq_taps.py gives it
+IP_SHIFT = getattr(eq_taps, "IP_SHIFT", 4)
+IP_MIN = getattr(eq_taps, "IP_MIN", -2048)
+IP_MAX = getattr(eq_taps, "IP_MAX", 2047)
+EQ_SHIFT = getattr(eq_taps, "EQ_SHIFT", 9)
+
 ZONES = 16
 STEP_FRAC = 22
 FREQ_FRAC = 30
@@ -111,10 +117,10 @@ def read_back(case, spb, late, snr, bits, rng):
     phase = np.floor(32.0 * (positions - index)).astype(np.int64)
     window = adc[index[:, None] + np.arange(-3, 5)[None, :]]
     acc = np.sum(table[phase] * window, axis=1)
-    interp = np.clip((acc + 8) >> 4, -2048, 2047)
+    interp = np.clip((acc + (1 << (IP_SHIFT - 1))) >> IP_SHIFT, IP_MIN, IP_MAX)
 
     acc = np.convolve(interp, np.array(case["taps"], dtype=np.int64))[:bits]
-    z = np.clip((acc + 256) >> 9, -64, 63)
+    z = np.clip((acc + (1 << (EQ_SHIFT - 1))) >> EQ_SHIFT, -64, 63)
 
     target = case["target"]
     q = np.zeros(bits, dtype=np.int64)
