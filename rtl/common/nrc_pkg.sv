@@ -9,7 +9,7 @@ package nrc_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned Lanes = 8;
   localparam int unsigned AdcWidth = 6;
-  localparam int unsigned IpWidth = 12;  // S7.4 interpolated sample
+  localparam int unsigned IpWidth = 8;  // S5.2 interpolated sample
   localparam int unsigned EqWidth = 7;  // S6.0 equalized sample
   localparam int unsigned XdWidth = 9;  // S7.2 DC-free sample
   localparam int unsigned DcWidth = 16;  // S5.10 DC estimate
@@ -321,8 +321,8 @@ package nrc_pkg;
     logic [StepWidth-1:0]        nco_step;
     logic [VgaWidth-1:0]         vga_code;
     logic signed [DcWidth-1:0]   dc;
-    logic                        packet_done;  // pulse: one packet handed to the skid buffer
-    logic                        packet_bad;   // pulse with packet_done
+    logic                        packet_done;   // pulse: one packet handed to the skid buffer
+    logic                        packet_bad;    // pulse with packet_done
     acq_state_e                  acq_state;
     logic                        freq_valid;
     logic signed [FreqWidth-1:0] freq;

@@ -28,7 +28,7 @@ module nrc_equalizer
   localparam int unsigned ProductWidth = IpWidth + TapWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = ProductWidth + $clog2(Taps);
-  localparam int unsigned RoundShift = 9;
+  localparam int unsigned RoundShift = 7;
   localparam int unsigned ShiftWidth = AccWidth - RoundShift;
 
   localparam logic signed [AccWidth-1:0] RoundHalf = AccWidth'(1) <<< (RoundShift - 1);

@@ -25,7 +25,7 @@ module nrc_interp
   localparam int unsigned ProductWidth = AdcWidth + CoefWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned AccWidth = ProductWidth + $clog2(TapCount) + 1;
-  localparam int unsigned RoundShift = 4;
+  localparam int unsigned RoundShift = 6;
   localparam int unsigned DcShift = 2;
   localparam int CoefUnity = 256;
 
