@@ -22,7 +22,10 @@ apart and left out of both counts.
 
 With --breakdown the receiver is run again with one part of the fixed-point
 chain at a time: shorter interpolators, 6-bit samples, the coefficient table,
-the written taps with 7-bit equalized samples and the block detector.
+the written taps with 7-bit equalized samples and the block detector. With
+--widths the integer chain of the specification (6-bit samples, coefficient
+table, written taps, 7-bit equalized samples) is run at each interpolator
+output width.
 """
 
 import argparse
@@ -32,14 +35,20 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "..", "rtl", "interp"))
 from eq_taps import symbol_response  # noqa: E402
+from gen_coef import build_table  # noqa: E402
 
 TAPS = 10
 SINC_HALF = 32
 RATIO_LIMIT = 1.3
 SHIFT_SPAN = 40
 SHIFT_BITS = 512
+COEF_SHIFT = 8
+UNIT_TAP_SHIFT = 5
+WIDTHS = [(7, 4), (7, 3), (7, 2), (7, 1), (7, 0), (6, 2), (5, 2), (4, 2), (5, 1)]
 
 
 # =============================================================================
@@ -204,15 +213,7 @@ def viterbi(observed, target, unit):
 # =============================================================================
 def coefficient_table():
     """Interpolator coefficients of the specification, 32 phases of 8 taps."""
-    table = np.zeros((32, 8))
-    offsets = np.arange(-3, 5)
-    for phi in range(32):
-        u = offsets - phi / 32.0
-        h = np.sinc(u) * (0.54 + 0.46 * np.cos(np.pi * u / 4.0))
-        c = np.floor(256.0 * h / h.sum() + 0.5)
-        c[3 if phi < 16 else 4] -= c.sum() - 256
-        table[phi] = c / 256.0
-    return table
+    return np.array(build_table()) / 256.0
 
 
 def adc(samples):
@@ -346,6 +347,52 @@ def breakdown(whole, header, taps, delay):
         print(f"breakdown: block detector on grid {grid}: {errors} errors", flush=True)
 
 
+def width_breakdown(whole, header):
+    """Errors of the integer chain at each interpolator output width."""
+    target = [int(c) for c in header["target"].split(",")]
+    unit = int(header["unit"])
+    mode = int(header["postcoder"])
+    centred = float(header["phase"]) + 1.0 / (64.0 * whole[0].spb)
+    for integer_bits, fraction_bits in WIDTHS:
+        rows = integer_chain(whole, header, centred, integer_bits, fraction_bits)
+        decided = viterbi(np.array(rows), target, unit)
+        errors = 0
+        for sector, nrz in zip(whole, decided):
+            span = slice(sector.data_first, sector.data_first + len(sector.data))
+            errors += int(np.count_nonzero(postcode(nrz, mode)[span] != sector.data))
+        print(f"widths: S{integer_bits}.{fraction_bits} ({1 + integer_bits + fraction_bits} bits):"
+              f" {errors} errors", flush=True)
+
+
+def integer_chain(whole, header, phase, integer_bits, fraction_bits):
+    """Equalized samples of the integer chain with the interpolator output
+    y = sat(round(acc)) in S(integer_bits).(fraction_bits)."""
+    table = np.array(build_table(), dtype=np.int64)
+    taps = np.array([int(g) for g in header["taps"].split(",")], dtype=np.int64)
+    delay = int(header["delay"])
+    shift = COEF_SHIFT - fraction_bits
+    limit = 1 << (integer_bits + fraction_bits)
+    rows = []
+    for sector in whole:
+        samples = adc(sector.samples).astype(np.int64)
+        instants = sector.start + (np.arange(len(sector.nrz)) + phase) * sector.spb - sector.first_sample
+        base = np.floor(instants).astype(int)
+        slot = np.floor(32.0 * (instants - base)).astype(int)
+        index = base[:, None] + np.arange(-3, 5)[None, :]
+        inside = (index >= 0) & (index < len(samples))
+        values = np.where(inside, samples[np.clip(index, 0, len(samples) - 1)], 0)
+        acc = (values * table[slot]).sum(axis=1)
+        y = np.clip((acc + (1 << (shift - 1))) >> shift, -limit, limit - 1)
+
+        z_shift = UNIT_TAP_SHIFT + fraction_bits
+        z = (np.convolve(y, taps)[: len(y)] + (1 << (z_shift - 1))) >> z_shift
+        z = np.clip(z, -64, 63).astype(float)
+        aligned = np.zeros(len(z))
+        aligned[: len(z) - delay] = z[delay:]
+        rows.append(aligned)
+    return rows
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -355,6 +402,8 @@ def main():
     parser.add_argument("--result", help="file for the BER line and the verdict")
     parser.add_argument("--breakdown", action="store_true",
                         help="also count the errors with parts of the fixed-point chain")
+    parser.add_argument("--widths", action="store_true",
+                        help="also count the errors of the integer chain at each interpolator output width")
     args = parser.parse_args()
 
     header, sectors = read_record(args.record)
@@ -412,6 +461,8 @@ def main():
     float_errors, best_taps, best_delay = min(results, key=lambda r: r[0])
     if args.breakdown and whole:
         breakdown(whole, header, best_taps, best_delay)
+    if args.widths and whole:
+        width_breakdown(whole, header)
 
     print(f"lost sectors {len(short) + len(shifted)} of {len(sectors)}: {len(short)} delivered short,"
           f" {len(shifted)} framed on a false mark")

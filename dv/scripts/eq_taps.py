@@ -6,14 +6,24 @@
 
 import argparse
 import math
+import os
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "interp"))
+from gen_coef import build_table  # noqa: E402
 
 TAPS = 10
 TAP_MIN = -512
 TAP_MAX = 511
 UNIT_GAIN = 32
+
+# interpolator output S5.2, equalizer rounding to output LSB
+IP_SHIFT = 6
+IP_MIN = -128
+IP_MAX = 127
+EQ_SHIFT = 7
 
 TARGETS = {
     "pr4": (1, 0, -1, 0),
@@ -72,16 +82,7 @@ def quantize(taps):
 # Bit-exact check through the interpolator and equalizer
 # =============================================================================
 def coefficient_table():
-    table = np.zeros((32, 8), dtype=int)
-    offsets = np.arange(-3, 5)
-    for phi in range(32):
-        u = offsets - phi / 32.0
-        h = np.sinc(u) * (0.54 + 0.46 * np.cos(np.pi * u / 4.0))
-        c = np.floor(256.0 * h / h.sum() + 0.5).astype(int)
-        nearest = 3 if phi < 16 else 4
-        c[nearest] -= c.sum() - 256
-        table[phi] = c
-    return table
+    return np.array(build_table(), dtype=int)
 
 
 def simulate(args, target, codes, delay, samples_per_bit, bits, rng):
@@ -110,12 +111,12 @@ def simulate(args, target, codes, delay, samples_per_bit, bits, rng):
         index = int(math.floor(position))
         phi = int(math.floor(32.0 * (position - index)))
         acc = int(np.dot(table[phi], adc[index - 3:index + 5]))
-        interp[j] = max(-2048, min(2047, (acc + 8) >> 4))
+        interp[j] = max(IP_MIN, min(IP_MAX, (acc + (1 << (IP_SHIFT - 1))) >> IP_SHIFT))
 
     z = np.zeros(bits, dtype=int)
     for j in range(TAPS, bits):
         acc = int(np.dot(codes, interp[j - np.arange(TAPS)]))
-        z[j] = max(-64, min(63, (acc + 256) >> 9))
+        z[j] = max(-64, min(63, (acc + (1 << (EQ_SHIFT - 1))) >> EQ_SHIFT))
 
     q = np.zeros(bits, dtype=int)
     for j in range(4, bits):
