@@ -419,6 +419,107 @@ scale by K_PHASE or K_BURST is split in two byte products. The result FIFO
 has four places, the output register being the last, and a result that
 finds it full is counted in SV_DROPS and flags the next result delivered.
 
+Interpolator table and widths
+=============================
+
+The coefficient table is fitted for the channel at the top rate, where the
+8-tap interpolator works at 1.03 samples per bit and the signal reaches
+about 0.35 of the sample rate. For each phase ``rtl/interp/gen_coef.py``
+solves the normal equations of the weighted error over the sample-rate band,
+with the unit sum as a constraint. The signal term is weighted by the
+di-pulse spectrum at PW50/T 2.0 and the noise term by white noise at 20 dB
+plus the ADC quantization, both seen through the infinite MMSE equalizer
+toward EPR4, which is periodic in the bit rate. The noise term lets a phase
+trade a small in-band error for less noise between the bit-rate and the
+sample-rate Nyquist frequencies, which the bit-rate sampling folds into the
+band. Each row is then rounded by trying the floor and the ceiling of every
+tap and keeping the row that sums to 256 with the least weighted error.
+Phases 17 to 31 are phases 15 to 1 reversed, and phase 16 is rounded
+symmetrically.
+
+The response of every phase at the preamble tone (a quarter of the bit
+rate) is listed in the following table, as the delay error against the
+position ``m + phi/32`` and the gain. The delay error averages to zero over
+the phases, so the required phase of section Load and a PHASE_ADJ of zero
+still hold. In Track at 26 dB (``track_jitter 1``) the mean sampling error
+is +0.0032, -0.0027 and -0.0017 bit in zones 0, 7 and 15, against +0.0034,
+-0.0029 and -0.0018 bit with the windowed sinc.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Table, largest delay error and gain range
+     - Zone 0
+     - Zone 7
+     - Zone 15
+   * - Least-squares fit
+     - 0.0028 bit, 0.966 to 0.977
+     - 0.0023 bit, 0.957 to 0.962
+     - 0.0023 bit, 0.950 to 0.960
+   * - Windowed sinc (previous table)
+     - 0.0026 bit, 0.994 to 1.013
+     - 0.0020 bit, 0.993 to 1.011
+     - 0.0046 bit, 0.995 to 1.011
+
+The interpolator output width was chosen with ``dv/scripts/ber_float.py
+--widths``, which runs the integer chain of the specification on a recorded
+preset-phase run of 2 million bits a zone at 20 dB (``make accept-ber
+BER_ARGS=+preset`` of the previous design, seed 1) with the new table and
+the taps of ``eq_epr4_d20.txt`` at several widths of ``y``. The error counts
+are given in the following table. Every width shares the noise of the
+record, so differences of a few errors are real, while the spread of a count
+against another noise record is about its square root.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Width of ``y``
+     - Zone 0
+     - Zone 7
+     - Zone 15
+   * - S7.4 (12 bits, the previous width)
+     - 30,697
+     - 2,428
+     - 1,216
+   * - S7.3 (11 bits)
+     - 30,686
+     - 2,392
+     - 1,210
+   * - S7.2 (10 bits)
+     - 30,648
+     - 2,421
+     - 1,200
+   * - S7.1 (9 bits)
+     - 31,110
+     - 2,448
+     - 1,189
+   * - S7.0 (8 bits)
+     - 32,574
+     - 2,518
+     - 1,415
+   * - S5.2 (8 bits, chosen)
+     - 30,648
+     - 2,421
+     - 1,200
+   * - S4.2 (7 bits)
+     - 30,861
+     - 2,427
+     - 1,176
+   * - S5.1 (7 bits)
+     - 31,110
+     - 2,448
+     - 1,189
+
+Two fraction bits are the fewest at which zone 0 stops changing (one
+fraction bit adds 1.5 % there), and the range of the ADC is the smallest at
+which nothing is clipped (S4.2 adds 0.7 % in zone 0). The equalizer
+therefore takes 8-bit samples, and each of its 80 products is 8 by 10 bits
+instead of 12 by 10. Its rounding shift falls from 9 to 7, so a tap of 32
+still has unit gain from ADC LSB to output LSB and the 7-bit output is
+unchanged. The LMS unit uses only the signs of ``y`` and keeps its widths.
+
 Loop gains
 ==========
 
