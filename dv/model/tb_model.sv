@@ -2714,6 +2714,33 @@ module tb_model;
     drive_medium(int'(500 * period / 8.0), 1, 0);
     saturated = check_gain_path("gain limits", 'hFF, 0);
     check(saturated > 0, "gain limits: no decision-directed update reached the limit");
+
+    // EG of 16 is a right shift, unlike a loop exponent
+    start_medium();
+    medium_gain = 4.0;
+    tracks.push_back(track);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h030, 32'h0000_10FF);
+    model.reg_write('h004, 32'h0000_0480);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(500 * period / 8.0), 1, 0);
+    void'(check_gain_path("gain exponent 16", 'hFF, 16));
+
+    // ET of 20 on silence: 0xFFFFFF·255 >>> 20 = 4079 per window
+    start_medium();
+    setup_loop(0, 0, 3, 0, 0, 0);
+    model.reg_write('h118, 32'hFF_FFFF);
+    model.reg_write('h030, 32'h14FF_0000);
+    model.reg_write('h004, 32'h0000_0480);
+    model.reg_write('h104, 32'h3010);
+    drive_medium(start, 0, 0);
+    drive_medium(40, 1, 0);
+    check(model.word_log[start+14].gain == 'h1FEF && model.word_log[start+16].gain == 'h2FDE,
+          $sformatf(
+          "gain exponent 20: tone updates give 0x%h and 0x%h",
+          model.word_log[start+14].gain,
+          model.word_log[start+16].gain
+          ));
   endtask
 
   // ===========================================================================
@@ -2861,6 +2888,7 @@ module tb_model;
         '{-129, 255, -16, -33554432, -64'sd2147483648},
         '{-2048, 255, -16, -33554432, -64'sd2147483648},
         '{5, 7, -1, 70, 70},
+        '{1, 192, -3, 1536, 1536},
         '{-77, 200, 3, -1925, -1925},
         '{-1000, 1, 15, -1, -1},
         '{1000, 1, 15, 0, 0},
