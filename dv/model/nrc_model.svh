@@ -96,6 +96,7 @@ class nrc_slot_event;
   // load
   longint           word;
   int               windows;
+  int               skip;
   int unsigned      magnitude;
   longint           sigma;
   int               psi;
@@ -225,6 +226,7 @@ class nrc_model;
   int                      windows_done;
   int                      hits;
   int                      psi_history         [   $];
+  longint                  magnitude_history   [   $];
   longint                  first_history       [   $];
   int unsigned             magnitude_last;
 
@@ -988,6 +990,7 @@ class nrc_model;
     windows_done = 0;
     hits = 0;
     psi_history.delete();
+    magnitude_history.delete();
     first_history.delete();
   endfunction
 
@@ -1021,9 +1024,11 @@ class nrc_model;
     hit  = magnitude >= acq_attempt.pre_thresh;
     hits = hit ? hits + 1 : 0;
     psi_history.push_back(psi);
+    magnitude_history.push_back(magnitude);
     first_history.push_back(8 * w + 8 - window_size);
     if (psi_history.size() > WindowsMax) begin
       void'(psi_history.pop_front());
+      void'(magnitude_history.pop_front());
       void'(first_history.pop_front());
     end
     magnitude_last = int'(magnitude);
@@ -1059,18 +1064,25 @@ class nrc_model;
   // The result is applied in slot w + 12, which holds word w + 12 - D_u.
   function void schedule_load(longint w, int count, int unsigned tone_inc);
     int            psi                                                          [$];
+    longint        magnitude                                                    [$];
     longint        first;
     longint        load_word = w + FoundDelay - delay_used;
     longint        load_sample = 8 * load_word;
     longint        theta;
     nrc_slot_event event_item = schedule(w + FoundDelay, SlotLoad, acq_attempt);
 
-    for (int m = 0; m < count; m++) psi.push_back(psi_history[psi_history.size()-count+m]);
+    for (int m = 0; m < count; m++) begin
+      psi.push_back(psi_history[psi_history.size()-count+m]);
+      magnitude.push_back(magnitude_history[magnitude_history.size()-count+m]);
+    end
     first = first_history[first_history.size()-count];
     event_item.word = load_word;
     event_item.windows = count;
+    event_item.skip = nrc_ref_acq::first_left_out(psi, magnitude, windows_done == count,
+                                                   acq_attempt.zone_step);
     event_item.magnitude = magnitude_last;
-    nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.sigma, event_item.psi);
+    nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.skip, event_item.sigma,
+                     event_item.psi);
     theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
     event_item.required = required;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
@@ -1260,6 +1272,7 @@ class nrc_model;
     load.resume = current.resume >= 0;
     load.start_held = current_held;
     load.windows = e.windows;
+    load.skip = e.skip;
     load.magnitude = e.magnitude;
     load.sigma = int'(e.sigma);
     load.psi = e.psi;

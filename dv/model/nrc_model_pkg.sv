@@ -142,7 +142,8 @@ package nrc_model_pkg;
 
   // ===========================================================================
   // One NCO load from the preamble. held tells whether the load kept B and F,
-  // freq_add is the measured offset dF relative to the zone step, and
+  // skip is 1 when the fit left out the run's first window, freq_add is the
+  // measured offset dF relative to the zone step, and
   // step_after is clamp(B + (F >>> 8)) from the next slot on.
   // ===========================================================================
   typedef struct {
@@ -153,6 +154,7 @@ package nrc_model_pkg;
     bit          start_held;
     bit          held;
     int          windows;
+    int          skip;
     int unsigned magnitude;
     int          sigma;
     int          psi;

@@ -127,23 +127,51 @@ class nrc_ref_acq;
     return (2 * 65536 + w) / (2 * w);
   endfunction
 
-  // psi[0] belongs to the window that starts at sample first_sample.
-  static function void fit(int psi[$], int n, longint first_sample, longint load_sample,
+  // Window 0 is left out when it opened its search in a zone of 1.25 samples
+  // per bit or more, and either its magnitude is below 7/8 of the mean of
+  // windows 1 to W-2 or its angle lies more than 1/64 cycle above their
+  // least-squares line. The last window enters neither test.
+  static function int first_left_out(int psi[$], longint magnitude[$], bit first_of_search,
+                                     int unsigned zone_step);
+    int     w = psi.size();
+    longint rest = 0;
+    longint height = 0;
+    if (!first_of_search || zone_step < 'h50_0000) return 0;
+
+    // magnitude test
+    if (w >= 3) begin
+      for (int m = 1; m <= w - 2; m++) rest += magnitude[m];
+      if (8 * (w - 2) * magnitude[0] < 7 * rest) return 1;
+    end
+
+    // angle test
+    if (w >= 4) begin
+      for (int m = 1; m <= w - 2; m++)
+        height += (3 * m - 2 * w + 3) * nrc_sext(psi[m] - psi[0], AngleBits);
+      if (height > 512 * (w - 2) * (w - 3)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // psi[0] belongs to the window that starts at sample first_sample and stays
+  // the angle origin when the fit starts at window skip.
+  static function void fit(int psi[$], int n, longint first_sample, longint load_sample, int skip,
                            output longint sigma, output int psi_load);
     int     w = psi.size();
+    int     v = w - skip;
     longint s1 = 0;
     longint s2 = 0;
     longint mean;
-    longint centre = first_sample + n * w / 2;
+    longint centre = first_sample + n * skip + n * v / 2;
     longint angle;
 
-    for (int m = 0; m < w; m++) begin
+    for (int m = skip; m < w; m++) begin
       int d = nrc_sext(psi[m] - psi[0], AngleBits);
       s1 += d;
-      s2 += (2 * m - w + 1) * d;
+      s2 += (2 * (m - skip) - v + 1) * d;
     end
-    sigma = (s2 * fit_slope_weight(w)) >>> 16;
-    mean = (s1 * fit_mean_weight(w)) >>> 16;
+    sigma = (s2 * fit_slope_weight(v)) >>> 16;
+    mean = (s1 * fit_mean_weight(v)) >>> 16;
     angle = psi[0] + mean + ((sigma * (load_sample - centre)) >>> log2_window(n));
     psi_load = int'(angle & 'hFFFF);
   endfunction

@@ -1585,6 +1585,18 @@ module tb_model;
     end
   endtask
 
+  typedef struct {
+    int          psi[$];
+    longint      magnitude[$];
+    bit          first_of_search;
+    int unsigned zone_step;
+    int          expected;
+  } skip_case_t;
+
+  localparam int unsigned Fast = 'h80_0000;
+  localparam int unsigned Edge = 'h50_0000;
+  localparam int unsigned Slow = 'h4F_FFFF;
+
   // Expected values below were worked out by hand from the fit formulas.
   task automatic check_fit();
     int     psi      [$];
@@ -1599,28 +1611,80 @@ module tb_model;
     end
 
     psi = '{100, 300, 500};
-    nrc_ref_acq::fit(psi, 16, 0, 112, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
     check(sigma == 200 && psi_load == 1399, $sformatf(
           "rising fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{'h0010, 'hFF10, 'hFE10, 'hFD10};
-    nrc_ref_acq::fit(psi, 32, 800, 1000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 800, 1000, 0, sigma, psi_load);
     check(sigma == -257 && psi_load == 64075, $sformatf(
           "falling fit across zero: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{65000, 500};
-    nrc_ref_acq::fit(psi, 16, 64, 200, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 64, 200, 0, sigma, psi_load);
     check(sigma == 1036 && psi_load == 7752, $sformatf(
           "two-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{0, 10, 20, 30, 40};
-    nrc_ref_acq::fit(psi, 16, 0, 100, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 100, 0, sigma, psi_load);
     check(sigma == 10 && psi_load == 56, $sformatf(
           "five-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{1234, 1234, 1234, 1234, 1234, 1234};
-    nrc_ref_acq::fit(psi, 32, 0, 5000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 0, 5000, 0, sigma, psi_load);
     check(sigma == 0 && psi_load == 1234, "flat fit");
+
+    // window 0 left out but kept as the angle origin
+    psi = '{5000, 100, 300};
+    nrc_ref_acq::fit(psi, 16, 0, 112, 1, sigma, psi_load);
+    check(sigma == 200 && psi_load == 1200, $sformatf(
+          "fit without window 0: sigma %0d, psi %0d", sigma, psi_load));
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
+    check(sigma == -2350 && psi_load == 54411, $sformatf(
+          "same windows with window 0: sigma %0d, psi %0d", sigma, psi_load));
+    psi = '{'hF000, 'hFF00, 'h0100, 'h0300, 'h0500};
+    nrc_ref_acq::fit(psi, 32, 800, 1100, 1, sigma, psi_load);
+    check(sigma == 512 && psi_load == 3776, $sformatf(
+          "four of five windows across zero: sigma %0d, psi %0d", sigma, psi_load));
+
+    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3), both
+    // only for a first window of a search at a step of 0x500000 or more
+    begin
+      skip_case_t skips[$] = '{
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Fast, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, Fast, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Edge, 1},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Slow, 0},
+          '{'{0, 0, 0}, '{99, 114, 0}, 1, Fast, 1},
+          '{'{0, 0, 0}, '{100, 114, 0}, 1, Fast, 0},
+          '{'{0, 0, 0}, '{0, 0, 0}, 1, Fast, 0},
+          '{'{0, 0}, '{0, 1000}, 1, Fast, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 1},
+          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 0},
+          '{'{1000, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
+          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Slow, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 0, Fast, 0},
+          '{'{5000, 0, 0}, '{100, 100, 100}, 1, Fast, 0}
+      };
+      foreach (skips[i]) begin
+        int left_out = nrc_ref_acq::first_left_out(
+            skips[i].psi, skips[i].magnitude, skips[i].first_of_search, skips[i].zone_step
+        );
+        check(left_out == skips[i].expected, $sformatf(
+              "window 0 of angles %p, magnitudes %p, first %0d, step 0x%h: left out %0d",
+              skips[i].psi,
+              skips[i].magnitude,
+              skips[i].first_of_search,
+              skips[i].zone_step,
+              left_out
+              ));
+      end
+    end
 
     // 100/65536 cycles per 16-sample window at 2.0 samples per bit
     check(nrc_ref_acq::freq_add(32'h80_0000, 100, 16) == -1638400, "frequency from the slope");
@@ -1845,8 +1909,12 @@ module tb_model;
     step_bound = 4.0 * period * period * window * slope / real'(size) + 0.0002;
   endfunction
 
+  // With lead >= 0 the preamble starts that many samples into the first
+  // window instead of before the start word, and skip is the expected choice
+  // of the fit.
   task automatic check_preamble_load(int zone, bit win32, int count, real offset, real fraction,
-                                     int preamble_bits, int delay_words = 0);
+                                     int preamble_bits, int delay_words = 0, int lead = -1,
+                                     int skip = 0);
     real period = zone_period(zone) * (1.0 + offset);
     int size = win32 ? 32 : 16;
     int start = 40;
@@ -1875,9 +1943,11 @@ module tb_model;
         fraction,
         delay_words
     );
+    if (lead >= 0) label = {label, $sformatf(", lead %0d", lead)};
     start_medium();
     setup_loop(zone, win32, count, thresh, 0, 0, delay_words);
-    track = new(8.0 * start - (4.0 + fraction) * period, period);
+    if (lead >= 0) track = new(8.0 * (start + 1) + real'(lead) + fraction * period, period);
+    else track = new(8.0 * start - (4.0 + fraction) * period, period);
     track.write_preamble(preamble_bits);
     track.write_mark(Mark, 16);
     track.write_data(600, 1);
@@ -1894,6 +1964,8 @@ module tb_model;
     check(load.word == load_word && load.slot == load_slot && !load.held, $sformatf(
           "%s: load on word %0d in slot %0d, expected %0d", label, load.word, load.slot, load_word
           ));
+    check(load.windows == count && load.skip == skip, $sformatf(
+          "%s: fit of %0d windows leaving out %0d", label, load.windows, load.skip));
     check(model.delay() == delay_words && model.reg_read('h080) >> 12 == delay_words, $sformatf(
           "%s: delay in use %0d", label, model.delay()));
 
@@ -1917,8 +1989,8 @@ module tb_model;
 
     // phase of the first loaded bit and the loaded frequency
     bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
-    distance = 8 * (load_word - start - 1) - size * count / 2;
-    fit_bounds(zone, period, size, count, (distance < 0) ? -distance : distance, phase_bound,
+    distance = 8 * (load_word - start - 1) - size * skip - size * (count - skip) / 2;
+    fit_bounds(zone, period, size, count - skip, (distance < 0) ? -distance : distance, phase_bound,
                step_bound);
     error = first_bit_error(track, model.word_log[load_slot]);
     step_error = real'(model.word_log[load_slot+1].step) / StepUnit - period;
@@ -1954,6 +2026,14 @@ module tb_model;
     check_preamble_load(15, 0, 3, -0.004, 0.18, 128, 12);
     check_preamble_load(8, 0, 9, 0.002, 0.71, 256, 6);
     check_preamble_load(12, 1, 15, -0.003, 0.33, 600, 9);
+
+    // a gate that rises before the preamble leaves a weak first window
+    check_preamble_load(0, 0, 4, 0.003, 0.30, 128, 0, 8, 1);
+    check_preamble_load(9, 0, 3, -0.002, 0.60, 128, 0, 6, 1);
+    check_preamble_load(7, 1, 4, 0.002, 0.40, 256, 3, 12, 1);
+
+    // below 1.25 samples per bit every window is kept
+    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 2, 0);
 
     // a preamble at exactly half a bit loads P = S/2
     begin
