@@ -71,25 +71,34 @@ module tb_model;
   // ===========================================================================
   // Coefficient table
   // ===========================================================================
+  // Specification table by tap, phases 0 to 16. Phases 17 to 31 follow from
+  // row 32 - phi being row phi reversed.
+  localparam int SpecTaps[8][17] = '{
+      '{3, 2, 1, 1, 1, 0, 0, -1, -1, -1, -2, -2, -2, -2, -3, -3, -3},
+      '{-5, -3, 0, 1, 2, 4, 6, 7, 8, 9, 11, 11, 12, 13, 13, 14, 14},
+      '{12, 6, -1, -5, -10, -15, -19, -22, -25, -28, -31, -32, -34, -35, -36, -36, -36},
+      '{235, 234, 234, 231, 228, 225, 221, 216, 211, 205, 200, 192, 186, 178, 170, 161, 153},
+      '{12, 19, 26, 35, 43, 52, 61, 70, 79, 89, 97, 107, 116, 126, 135, 145, 153},
+      '{-4, -6, -8, -12, -14, -17, -20, -22, -24, -27, -28, -30, -32, -34, -34, -36, -36},
+      '{2, 3, 3, 5, 6, 7, 8, 9, 9, 11, 11, 12, 12, 13, 13, 14, 14},
+      '{1, 1, 1, 0, 0, 0, -1, -1, -1, -2, -2, -2, -2, -3, -2, -3, -3}
+  };
+
+  function automatic int spec_coef(int phi, int t);
+    if (phi > 16) return SpecTaps[1-t+3][32-phi];
+    return SpecTaps[t+3][phi];
+  endfunction
+
   task automatic check_coefficients();
     for (int phi = 0; phi < 32; phi++) begin
       int sum = 0;
-      int nearest = (phi < 16) ? 0 : 1;
       for (int t = -3; t <= 4; t++) begin
         int c = nrc_ref_coef::c(phi, t);
         sum += c;
+        check(c == spec_coef(phi, t), $sformatf(
+              "phase %0d tap %0d is %0d, the specification gives %0d", phi, t, c, spec_coef(phi, t)
+              ));
         check(c >= -512 && c <= 511, $sformatf("coefficient %0d,%0d out of range", phi, t));
-        if (phi == 0) begin
-          check(c == ((t == 0) ? 256 : 0), $sformatf("phase 0 tap %0d is %0d", t, c));
-        end
-        if (phi > 0 && phi < 16) begin
-          check(c == nrc_ref_coef::c(32 - phi, 1 - t), $sformatf(
-                "phase %0d tap %0d not mirrored", phi, t));
-        end
-        if (phi != 16 && t != nearest) begin
-          check(c < nrc_ref_coef::c(phi, nearest), $sformatf(
-                "phase %0d tap %0d exceeds the nearest tap", phi, t));
-        end
       end
       check(sum == 256, $sformatf("phase %0d sums to %0d", phi, sum));
     end
@@ -106,7 +115,7 @@ module tb_model;
       foreach (window[i]) window[i] = value;
       for (int m = 0; m < 8; m++) begin
         for (int phi = 0; phi < 32; phi++) begin
-          check(nrc_ref_interp::y(window, m, phi, 0) == 16 * value, $sformatf(
+          check(nrc_ref_interp::y(window, m, phi, 0) == 4 * value, $sformatf(
                 "constant %0d at %0d/%0d", value, m, phi));
           check(nrc_ref_interp::y(window, m, phi, value * 1024) == 0, $sformatf(
                 "DC-free constant %0d at %0d/%0d", value, m, phi));
@@ -118,42 +127,42 @@ module tb_model;
     foreach (window[i]) window[i] = i - 12;
     for (int m = 0; m < 8; m++) begin
       for (int phi = 0; phi < 32; phi++) begin
-        int y = nrc_ref_interp::y(window, m, phi, 0);
-        int ideal = 16 * (m - 4) + phi / 2;
-        check(y - ideal <= 1 && ideal - y <= 1, $sformatf(
-              "ramp at %0d/%0d gives %0d, ideal %0d", m, phi, y, ideal));
+        int  y = nrc_ref_interp::y(window, m, phi, 0);
+        real ideal = 4.0 * (m - 4) + real'(phi) / 8.0;
+        check(abs_real(real'(y) - ideal) <= 1.0, $sformatf(
+              "ramp at %0d/%0d gives %0d, ideal %.3f", m, phi, y, ideal));
       end
     end
+
+    // worked by hand: taps of phases 16 and 0 on samples 1, -2, 3, 10, 12, 4, -1, 0
+    begin
+      int samples[8] = '{1, -2, 3, 10, 12, 4, -1, 0};
+      foreach (window[i]) window[i] = 0;
+      foreach (samples[i]) window[8+i] = samples[i];
+    end
+    check(nrc_ref_interp::y(window, 3, 16, 0) == 48, "phase 16: acc 3069 gives 48");
+    check(nrc_ref_interp::y(window, 3, 16, 1000) == 44, "phase 16, dc 1000: acc 2819 gives 44");
+    check(nrc_ref_interp::y(window, 3, 0, 0) == 39, "phase 0: acc 2525 gives 39");
 
     // DC term rounding, acc = -(dc >>> 2) with zero input
     foreach (window[i]) window[i] = 0;
-    check(nrc_ref_interp::y(window, 3, 5, -24) == 0, "round of 6/16");
-    check(nrc_ref_interp::y(window, 3, 5, -32) == 1, "round of 8/16");
-    check(nrc_ref_interp::y(window, 3, 5, -40) == 1, "round of 10/16");
-    check(nrc_ref_interp::y(window, 3, 5, 32) == 0, "round of -8/16");
-    check(nrc_ref_interp::y(window, 3, 5, 36) == -1, "round of -9/16");
-    check(nrc_ref_interp::y(window, 3, 5, 35) == 0, "round of -8/16 from dc 35");
-    check(nrc_ref_interp::y(window, 3, 5, -31) == 1, "floor shift of dc -31");
-    check(nrc_ref_interp::y(window, 3, 5, -32768) == 512, "largest DC term");
+    check(nrc_ref_interp::y(window, 3, 5, -124) == 0, "round of 31/64");
+    check(nrc_ref_interp::y(window, 3, 5, -128) == 1, "round of 32/64");
+    check(nrc_ref_interp::y(window, 3, 5, -125) == 1, "floor shift of dc -125");
+    check(nrc_ref_interp::y(window, 3, 5, 128) == 0, "round of -32/64");
+    check(nrc_ref_interp::y(window, 3, 5, 129) == 0, "round of -32/64 from dc 129");
+    check(nrc_ref_interp::y(window, 3, 5, 132) == -1, "round of -33/64");
+    check(nrc_ref_interp::y(window, 3, 5, -32768) == 127, "largest DC term saturates");
+    check(nrc_ref_interp::y(window, 3, 5, 32767) == -128, "smallest DC term saturates");
 
-    // largest output, past 11 bits, needs no saturation at 12
-    begin
-      longint acc = 32768 / 4;
-      int     expected;
-      for (int t = -3; t <= 4; t++) begin
-        window[11+t] = (nrc_ref_coef::c(16, t) >= 0) ? 31 : -32;
-        acc += nrc_ref_coef::c(16, t) * window[11+t];
-      end
-      expected = int'((acc + 8) >>> 4);
-      check(expected > 1023 && nrc_ref_interp::y(window, 3, 16, -32768) == expected, $sformatf(
-            "largest output %0d", expected));
-    end
-
-    // phase 0 picks one sample
-    foreach (window[i]) window[i] = ((i * 7) % 64) - 32;
-    for (int m = 0; m < 8; m++) begin
-      check(nrc_ref_interp::y(window, m, 0, 0) == 16 * window[8+m], $sformatf(
-            "phase 0 at index %0d", m));
+    // a full-scale pattern on the tap signs saturates to 8 bits
+    for (int phi = 0; phi < 32; phi += 16) begin
+      for (int t = -3; t <= 4; t++) window[11+t] = (nrc_ref_coef::c(phi, t) >= 0) ? 31 : -32;
+      check(nrc_ref_interp::y(window, 3, phi, 0) == 127, $sformatf(
+            "phase %0d positive saturation", phi));
+      for (int t = -3; t <= 4; t++) window[11+t] = (nrc_ref_coef::c(phi, t) >= 0) ? -32 : 31;
+      check(nrc_ref_interp::y(window, 3, phi, 0) == -128, $sformatf(
+            "phase %0d negative saturation", phi));
     end
   endtask
 
@@ -167,7 +176,7 @@ module tb_model;
 
     // reset taps delay by three bits at unit gain
     for (int j = 0; j < 20; j++) begin
-      z = eq.push(16 * (j - 10));
+      z = eq.push(4 * (j - 10));
       check(z == ((j < 3) ? 0 : j - 13), $sformatf("reset taps, bit %0d gives %0d", j, z));
     end
 
@@ -175,18 +184,18 @@ module tb_model;
     g  = '{16, 15, -16, -17, 0, 0, 0, 0, 0, 0};
     eq = new();
     eq.set_taps(g);
-    check(eq.push(16) == 1, "16 x 16 rounds up");
-    check(eq.push(0) == 0, "15 x 16 rounds down");
-    check(eq.push(0) == 0, "-16 x 16 rounds up to zero");
-    check(eq.push(0) == -1, "-17 x 16 rounds down");
+    check(eq.push(4) == 1, "16 x 4 rounds up");
+    check(eq.push(0) == 0, "15 x 4 rounds down");
+    check(eq.push(0) == 0, "-16 x 4 rounds up to zero");
+    check(eq.push(0) == -1, "-17 x 4 rounds down");
 
     // saturation both ways
     g  = '{511, 511, 0, 0, 0, 0, 0, 0, 0, 0};
     eq = new();
     eq.set_taps(g);
-    check(eq.push(2047) == 63, "positive saturation");
-    check(eq.push(-2048) == -1, "nearly cancelling taps");
-    check(eq.push(-2048) == -64, "negative saturation");
+    check(eq.push(127) == 63, "positive saturation");
+    check(eq.push(-128) == -4, "nearly cancelling taps, -511 rounds to -4");
+    check(eq.push(-128) == -64, "negative saturation");
   endtask
 
   // ===========================================================================
@@ -595,14 +604,20 @@ module tb_model;
       check(model.reg_read('h088) == {16'(dc), 16'd128}, $sformatf("VGA_DC after word %0d", w));
     end
 
-    // bits sit on even samples at phase 0, so y is the sample less the DC term
+    // bits sit on even samples at phase 0, and the taps reach the next word
     check(model.trace_y.size() == 44, $sformatf("%0d traced bits", model.trace_y.size()));
     foreach (model.trace_y[j]) begin
-      int w = j / 4;
-      int expected = ((256 * value[w] - (dc_of_word[w] >>> 2)) + 8) >>> 4;
+      int     w = j / 4;
+      longint acc = -(dc_of_word[w] >>> 2);
+      int     expected;
+      for (int t = -3; t <= 4; t++) begin
+        int n = 8 * w + 2 * (j % 4) + t;
+        if (n >= 0) acc += spec_coef(0, t) * value[n/8];
+      end
+      expected = int'(nrc_sat((acc + 32) >>> 6, 8));
       check(model.trace_y[j] == expected && model.trace_word[j] == w, $sformatf(
             "y of bit %0d is %0d, expected %0d", j, model.trace_y[j], expected));
-      check(model.trace_z[j] == ((j < 3) ? 0 : ((32 * model.trace_y[j-3] + 256) >>> 9)), $sformatf(
+      check(model.trace_z[j] == ((j < 3) ? 0 : ((32 * model.trace_y[j-3] + 64) >>> 7)), $sformatf(
             "z of bit %0d", j));
     end
   endtask
@@ -849,7 +864,6 @@ module tb_model;
 
   // scenario settings
   int                   adc_target   [ 4];
-  int                   det_target   [ 4];
   int                   unit;
   int                   mode;
   int                   delay;
@@ -874,6 +888,15 @@ module tb_model;
   int                   phase_after  [longint];
   bit                   delay_seen;
 
+  // front end and equalizer as the scenario sets them
+  int                   sample_at    [longint];
+  longint               pos_of       [longint];
+  int                   dc_at        [longint];
+  int                   dc_now;
+  bit                   dc_enable;
+  int                   dc_shift;
+  int                   eq_g         [10];
+
   task automatic start_scenario();
     model = new();
     plans.delete();
@@ -891,6 +914,13 @@ module tb_model;
     words = 0;
     phase_after.delete();
     delay_seen = 0;
+    sample_at.delete();
+    pos_of.delete();
+    dc_at.delete();
+    dc_now = 0;
+    dc_enable = 0;
+    dc_shift = 0;
+    eq_g = '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0};
     pattern = 0;
     length = 16;
     tolerance = 0;
@@ -912,8 +942,27 @@ module tb_model;
         win_hi = data[31:16];
       end
       'h020:   sector_bits = data[19:0];
-      default: ;
+      'h004:   dc_enable = data[6];
+      'h00C:   dc_shift = data[3:0];
+      default: if (addr >= 'h040 && addr < 'h068) eq_g[(addr-'h040)/4] = nrc_sext(data, 10);
     endcase
+  endfunction
+
+  // Bit j on its integer sample position, through the specification's phase
+  // 0 row and the equalizer taps, with the DC estimate rebuilt word by word.
+  function automatic int expected_y(longint j);
+    longint position = pos_of[j];
+    longint acc = -(dc_at[position>>3] >>> 2);
+    for (int t = -3; t <= 4; t++) begin
+      if (sample_at.exists(position + t)) acc += spec_coef(0, t) * sample_at[position+t];
+    end
+    return int'(nrc_sat((acc + 32) >>> 6, 8));
+  endfunction
+
+  function automatic int expected_z(longint j);
+    longint acc = 0;
+    for (int i = 0; i < 10; i++) acc += eq_g[i] * expected_y(j - i);
+    return int'(nrc_sat((acc + 64) >>> 7, 7));
   endfunction
 
   // sector written from the start bit of the attempt
@@ -992,6 +1041,7 @@ module tb_model;
       samples[lane_next] = adc_level(bits);
       if (spacing == 2 && lane_next < 7) samples[lane_next+1] = 2 * offset - samples[lane_next];
       word_of[bits] = words;
+      pos_of[bits]  = 8 * words + lane_next;
       bits++;
       lane_next += spacing;
     end
@@ -1000,7 +1050,14 @@ module tb_model;
     foreach (samples[k]) begin
       check(samples[k] >= -32 && samples[k] < 32, $sformatf("sample %0d of word %0d", k, words));
       adc[6*k+:6] = 6'(samples[k]);
+      sample_at[8*words+k] = samples[k];
     end
+    if (read_gate && !servo_gate && dc_enable) begin
+      int sum = 0;
+      foreach (samples[k]) sum += samples[k];
+      dc_now = int'(nrc_sat(dc_now + ((longint'(sum <<< 7) - dc_now) >>> dc_shift), 16));
+    end
+    dc_at[words] = dc_now;
     model.step(adc, read_gate, servo_gate);
     phase_after[words] = lane_next << 22;
     words++;
@@ -1051,7 +1108,7 @@ module tb_model;
     beat.keep = '0;
     foreach (beat.word[i]) beat.word[i] = -1;
     for (int i = 0; i < lanes; i++) begin
-      beat.data[8*i+:8] = {postcode(first + i, mode), 7'(unit * q_of(first + i, det_target))};
+      beat.data[8*i+:8] = {postcode(first + i, mode), 7'(expected_z(first + i))};
       beat.keep[i] = 1;
       beat.word[i] = word_of[first+i];
     end
@@ -1182,7 +1239,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 14;
     mode = 2;
     delay = 3;
@@ -1219,7 +1275,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = '{1, 1, -1, -1};
     unit = 15;
     mode = 0;
     delay = 0;
@@ -1265,7 +1320,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 15;
     mode = 1;
     delay = 0;
@@ -1356,7 +1410,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 15;
     mode = 1;
     delay = 0;
@@ -2698,7 +2751,7 @@ module tb_model;
 
   // A after the last tone update, rebuilt from the traced samples. Returns the
   // number of updates that hit the 16-bit limit.
-  function automatic int check_gain_path(string label, int kg, int eg);
+  function automatic int check_gain_path(string label, int kg, int eg, int unit = 8);
     longint              gain_of_word     [longint];
     int                  levels           [3] = '{-2, 0, 2};
     longint              gain;
@@ -2717,9 +2770,9 @@ module tb_model;
     foreach (model.trace_z[j]) begin
       int z = model.trace_z[j];
       int c = levels[0];
-      for (int i = 1; i < 3; i++) if (2 * z >= 8 * (levels[i-1] + levels[i])) c = levels[i];
+      for (int i = 1; i < 3; i++) if (2 * z >= unit * (levels[i-1] + levels[i])) c = levels[i];
       if (!gain_of_word.exists(model.trace_word[j])) gain_of_word[model.trace_word[j]] = 0;
-      gain_of_word[model.trace_word[j]] += c * (z - 8 * c);
+      gain_of_word[model.trace_word[j]] += c * (z - unit * c);
     end
 
     gain = model.word_log[from-1].gain;
@@ -2779,7 +2832,9 @@ module tb_model;
     check(model.gain_int() == 'h1000 && model.vga_code() == 16, $sformatf(
           "gain limits: A is 0x%h with AGC off", model.gain_int()));
 
-    // decision-directed updates limited to 16 bits on a clipped signal
+    // Decision-directed updates limited to 16 bits on a clipped signal. U is
+    // 4 here because the 8-bit interpolator output keeps z within 32, so with
+    // U = 8 a word's gain term stays below the limit.
     start_medium();
     medium_gain = 4.0;
     track = new(8.0 * start - 4.4 * period, period);
@@ -2788,11 +2843,12 @@ module tb_model;
     track.write_data(600, 1);
     tracks.push_back(track);
     setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h010, 32'h0004_0701);
     model.reg_write('h030, 32'h0000_00FF);
     model.reg_write('h004, 32'h0000_0480);
     drive_medium(start, 0, 0);
     drive_medium(int'(500 * period / 8.0), 1, 0);
-    saturated = check_gain_path("gain limits", 'hFF, 0);
+    saturated = check_gain_path("gain limits", 'hFF, 0, 4);
     check(saturated > 0, "gain limits: no decision-directed update reached the limit");
 
     // EG of 16 is a right shift, unlike a loop exponent
