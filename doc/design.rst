@@ -512,6 +512,37 @@ against another noise record is about its square root.
      - 2,448
      - 1,189
 
+With the preset phase at 20 dB (``make accept-ber BER_ARGS=+preset
+BER_ZONES="0 7 15"``, 2 million bits a zone, seed 1, adaptation on) the
+block's errors against those of the floating-point receiver are given in the
+following table, for the previous and the present table and widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Design
+     - Zone 0
+     - Zone 7
+     - Zone 15
+   * - Windowed sinc, S7.4
+     - 49,389 / 46,041 (1.073)
+     - 6,423 / 5,269 (1.219)
+     - 1,387 / 1,003 (1.383)
+   * - Least-squares fit, S5.2
+     - 35,681 / 47,346 (0.754)
+     - 4,503 / 5,291 (0.851)
+     - 1,201 / 1,003 (1.197)
+
+The reference counts of the two runs differ in zones 0 and 7 because the
+taps written back before each sector depend on the adaptation, which moves
+the sector timing and with it the noise. The ratios below one in those zones
+come from the reference. It interpolates with a 64-tap sinc, which passes the
+noise between the bit-rate and the sample-rate Nyquist frequencies into the
+bit-rate samples, while the fitted table attenuates that band. In zone 15 the
+two frequencies nearly coincide, so the ratio there measures the
+interpolator alone.
+
 Two fraction bits are the fewest at which zone 0 stops changing (one
 fraction bit adds 1.5 % there), and the range of the ADC is the smallest at
 which nothing is clipped (S4.2 adds 0.7 % in zone 0). The equalizer
@@ -519,6 +550,7 @@ therefore takes 8-bit samples, and each of its 80 products is 8 by 10 bits
 instead of 12 by 10. Its rounding shift falls from 9 to 7, so a tap of 32
 still has unit gain from ADC LSB to output LSB and the 7-bit output is
 unchanged. The LMS unit uses only the signs of ``y`` and keeps its widths.
+The unit run of ``nrc_equalizer`` falls from 91,493 to 68,221 cells.
 
 Loop gains
 ==========
