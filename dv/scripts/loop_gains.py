@@ -16,10 +16,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import eq_taps  # noqa: E402
 
 # Interpolator and equalizer rounding as eq_taps.py gives it
-IP_SHIFT = getattr(eq_taps, "IP_SHIFT", 4)
-IP_MIN = getattr(eq_taps, "IP_MIN", -2048)
-IP_MAX = getattr(eq_taps, "IP_MAX", 2047)
-EQ_SHIFT = getattr(eq_taps, "EQ_SHIFT", 9)
+IP_SHIFT = eq_taps.IP_SHIFT
+IP_MIN = eq_taps.IP_MIN
+IP_MAX = eq_taps.IP_MAX
+EQ_SHIFT = eq_taps.EQ_SHIFT
 
 ZONES = 16
 STEP_FRAC = 22
