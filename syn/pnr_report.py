@@ -6,8 +6,9 @@
 
 Slacks are the flow's worst over both corners (WC and BC): the setup figure
 is set by WC and the hold figure by BC. A unit passes with no negative setup
-or hold slack, no routing DRC violation and no unrouted net. A unit whose
-metrics are missing fails, so an unfinished run never reads as a pass.
+or hold slack and no DRC or antenna violation left by the detailed router.
+A unit whose metrics are missing fails, so an unfinished run never reads as
+a pass.
 """
 
 import argparse
@@ -21,7 +22,7 @@ FIELDS = [
     ("timing__setup__tns", "6_report.json", "Setup TNS/ps", "{:.1f}"),
     ("timing__hold__ws", "6_report.json", "Hold WNS/ps", "{:.1f}"),
     ("route__drc_errors", "5_2_route.json", "DRC", "{:d}"),
-    ("route__net__unrouted", "6_report.json", "Unrouted", "{:d}"),
+    ("antenna__violating__nets", "5_2_route.json", "Antenna", "{:d}"),
     ("design__instance__count__stdcell", "6_report.json", "Cells", "{:d}"),
     ("design__core__area", "6_report.json", "Core/um2", "{:.0f}"),
     ("design__instance__utilization", "6_report.json", "Util/%", "{:.1f}"),
@@ -47,7 +48,7 @@ def unit_row(work, top):
         values[name] = read_metric(log_dir, name, stage)
     values["design__instance__utilization"] *= 100.0
     passed = (values["timing__setup__ws"] >= 0 and values["timing__hold__ws"] >= 0
-              and values["route__drc_errors"] == 0 and values["route__net__unrouted"] == 0)
+              and values["route__drc_errors"] == 0 and values["antenna__violating__nets"] == 0)
     return values, passed
 
 
