@@ -113,6 +113,13 @@ class nrc_model;
   localparam int History = 16;
   localparam int Ring = 32;
 
+  // start rules
+  localparam int BeginSpacing = 8;
+  localparam int ChangeHold = 3;
+  localparam int RecentWords = 128;
+  localparam int FlightMax = 8;
+  localparam longint AttemptWords = longint'(1) << 19;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -207,6 +214,11 @@ class nrc_model;
   bit                      searching;
   int                      search_count;
   bit                      armed;
+  longint                  begin_word;
+  longint                  change_word;
+  longint                  acq_start_word;
+  bit                      low_pending;
+  longint                  recent_ends         [   $];
   bit                      freq_valid;
   bit                      start_held;
   int                      required;
@@ -420,6 +432,11 @@ class nrc_model;
     searching = 0;
     search_count = 2;
     armed = 0;
+    begin_word = -BeginSpacing;
+    change_word = -1;
+    acq_start_word = -1;
+    low_pending = 0;
+    recent_ends.delete();
     freq_valid = 0;
     start_held = 0;
     required = 0;
@@ -560,6 +577,17 @@ class nrc_model;
     endcase
   endfunction
 
+  // A write that changes CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS or
+  // a field of the selected zone holds a start for three words. A write of
+  // the same value does not.
+  function bit holds_start(int unsigned a, logic [31:0] value);
+    int unsigned block = zone_addr(AddrZoneStep, int'(regs[AddrCtrl][3:0]));
+    if (a == AddrCtrl) return value[3:0] != regs[AddrCtrl][3:0];
+    if (a == AddrPhasePreset || a == AddrSectorBits || a == AddrSplitBits) return value != regs[a];
+    if (a >= block && a < block + ZoneStride) return value != regs[a];
+    return 0;
+  endfunction
+
   function void reg_write(int unsigned addr, logic [31:0] data);
     int unsigned a = addr & 'hFFC;
     logic [31:0] mask = write_mask(a);
@@ -571,6 +599,7 @@ class nrc_model;
       return;
     end
     if (mask == 0) return;
+    if (holds_start(a, data & mask)) change_word = words;
     regs[a] = data & mask;
     if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps)
       adapt.write_now(int'((a - AddrEqTap) >> 2), nrc_sext(regs[a], 10));
@@ -866,8 +895,20 @@ class nrc_model;
   // Acquisition machine on the captured word
   // ===========================================================================
   function void acquire(longint w, bit read_gate, bit servo_gate);
+    bit read_held = read_gate;
+
     word_tone_hit[slot_of(w)] = 0;
     word_tone[slot_of(w)] = 0;
+
+    // attempts in flight, counted from the first low word after each start
+    if (!read_gate && low_pending) begin
+      recent_ends.push_back(w);
+      low_pending = 0;
+    end
+    while (recent_ends.size() > 0 && recent_ends[0] + RecentWords < w) void'(recent_ends.pop_front());
+
+    // an attempt that reaches its length limit ends as on a read-gate fall
+    if (acq_attempt != null && w == acq_start_word + AttemptWords) read_held = 0;
 
     // gate events of the open attempt. Once a timeout has ended the attempt
     // any gate event closes it, because the machine only waits for the gate
@@ -875,27 +916,33 @@ class nrc_model;
     // the attempt, and the timeout is dropped.
     if (acq_attempt != null) begin
       if (acq_wedge) begin
-        if (!read_gate) acq_close(w, CauseReadEarly);
-        else if (!servo_gate) acq_resume(w);
-      end else if (!read_gate || servo_gate) begin
+        if (!read_held) acq_close(w, CauseReadEarly);
+        else if (!servo_gate && w >= acq_start_word + BeginSpacing) acq_resume(w);
+      end else if (!read_held || servo_gate) begin
         bit ended = acq_timed_out && w + delay_used > timeout_slot;
-        if (read_gate && !ended && acq_attempt.split() && !acq_suspended) begin
+        if (read_held && !ended && acq_attempt.split() && !acq_suspended) begin
           acq_suspended = 1;
           acq_wedge = 1;
           acq_timed_out = 0;
           searching = 0;
           void'(schedule(w + delay_used, SlotSuspend, acq_attempt));
         end else begin
-          acq_close(w, read_gate ? CauseServoEarly : CauseReadEarly);
+          acq_close(w, read_held ? CauseServoEarly : CauseReadEarly);
         end
       end
     end
 
-    // start
+    // start, or a rise held for a later word
     if (!read_gate) armed = 1;
-    else if (!servo_gate && armed) acq_start(w);
+    else if (!servo_gate && armed && start_allowed(w)) acq_start(w);
 
     if (searching) correlate(w);
+  endfunction
+
+  function bit start_allowed(longint w);
+    if (w < begin_word + BeginSpacing) return 0;
+    if (w < change_word + ChangeHold) return 0;
+    return recent_ends.size() < FlightMax;
   endfunction
 
   function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind, nrc_model_attempt attempt);
@@ -920,6 +967,7 @@ class nrc_model;
   // A resume keeps B, F and A, so its load sets the phase only.
   function void acq_resume(longint w);
     nrc_slot_event event_item = schedule(w + delay_used, SlotResume, acq_attempt);
+    begin_word = w;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
@@ -937,10 +985,14 @@ class nrc_model;
     int                      f                         [ 4];
     int                      g                         [10];
 
-    // The event queue is taken to have room. It holds 16 events, a start
-    // waits for seven free entries and tests never queue more than two
-    // attempts.
+    // The event queue is taken to have room. Attempts that cannot split always
+    // find it eight words apart, but for split attempts the word at which the
+    // framer frees an entry is not defined, so a quick run of them can be
+    // held in the RTL and not here.
     armed = 0;
+    begin_word = w;
+    acq_start_word = w;
+    low_pending = 1;
     attempt.sector_bits = regs[AddrSectorBits];
     attempt.split_bits = regs[AddrSplitBits];
     attempt.pattern = regs[AddrSyncPattern];

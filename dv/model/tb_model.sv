@@ -503,9 +503,12 @@ module tb_model;
     model.step('0, 0, 0);
     check(model.bit_count() == 4 && model.nco_phase() == 0, "first word at reset step");
 
-    // 1.5 samples per bit cycles 6, 5, 5
+    // 1.5 samples per bit cycles 6, 5, 5. Every start below waits out the
+    // three-word hold after its writes and the eight words after the last
+    // start.
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (3) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h60_0000, "loaded step");
     check(model.last_count == 6, "count of the load word");
@@ -524,6 +527,7 @@ module tb_model;
     // preset phase, a quarter bit is 0.375 samples
     model.step('0, 0, 0);
     model.reg_write('h008, 32'h0000_4000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.last_count == 6 && model.last_index[0] == 0 && model.last_phase[0] == 12,
           "quarter-bit preset position");
@@ -534,12 +538,14 @@ module tb_model;
     // clamps, preset scaled by the clamped step
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h0010_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h40_0000, "lower clamp");
     check(model.reg_read('h084) == 32'h0040_0000, "NCO_STEP after lower clamp");
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h00FF_FFFF);
     model.reg_write('h008, 32'h0000_8000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h90_0000, "upper clamp");
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
@@ -550,6 +556,7 @@ module tb_model;
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
     model.reg_write('h140, 32'h0040_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h80_0000 && model.word_state() == StateSearch,
           "loop-mode start word runs at the loop's own step");
@@ -563,6 +570,7 @@ module tb_model;
     // preset mode loads neither with the servo gate high nor without a low read gate
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 1);
     check(model.nco_step() == 'h40_0000, "load with servo gate high");
     model.step('0, 1, 0);
@@ -1351,11 +1359,11 @@ module tb_model;
 
     plans.push_back(plan_of(60, 1, 1, 144 + 1000 + 15, 3, 1));
 
-    // attempts queued behind each other
+    // attempts queued behind each other, starts eight words apart
     plans.push_back(plan_of(2, 0, 1, 144 + 1000 + 16, 0, 0));
     plans.push_back(plan_of(1, 0, 0, 16, 3, 1));
-    plans.push_back(plan_of(1, 0, 0, 8, 3, 1));
-    plans.push_back(plan_of(3, 0, 1, 160, 3, 1));
+    plans.push_back(plan_of(6, 0, 0, 8, 3, 1));
+    plans.push_back(plan_of(7, 0, 1, 160, 3, 1));
     plans.push_back(plan_of(1, 0, 0, 24, 3, 1));
 
     // tolerance 2 accepts two wrong bits and rejects three
@@ -3258,9 +3266,9 @@ module tb_model;
     model.reg_write('h108, tone);
     model.reg_write('h114, thresh);
 
-    // sector C, fresh start after the bad packet
-    slot_c = driven + 4;
-    read_sector(period, 0, 600, 640);
+    // sector C, fresh start after the bad packet and the three-word hold
+    slot_c = driven + 3 + 4;
+    read_sector(period, 3, 600, 640);
     drive_medium(40, 0, 0);
 
     loads = model.loads;
@@ -3363,6 +3371,7 @@ module tb_model;
     model.reg_write('h008, 'h4000);
     model.reg_write('h024, 100);
     model.reg_write('h004, 32'h0000_0412);
+    drive_medium(3, 0, 0);
     start = driven;
     drive_medium(1, 1, 0);
     attempt = model.current;
@@ -3638,6 +3647,181 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Start rules
+  // ===========================================================================
+  // A bare model with DELAY 0 in every zone, so that slot t holds word t. The
+  // DELAY writes come before word 0 and only hold words 0 to 2.
+  function automatic void start_bare(bit trace = 1);
+    model = new();
+    model.log_words = 1;
+    model.trace_enable = trace;
+    for (int z = 0; z < 16; z++)
+    model.reg_write('h104 + 32 * z, nrc_model::zone_cfg_reset(z) & 32'hF0FF_FFFF);
+  endfunction
+
+  function automatic void step_gates(longint count, bit read_gate, bit servo_gate = 0);
+    repeat (count) model.step('0, read_gate, servo_gate);
+  endfunction
+
+  // slots at which the machine leaves Idle
+  function automatic void start_slots(output longint starts[$]);
+    starts.delete();
+    foreach (model.word_log[t]) begin
+      if (model.word_log[t].state == StateIdle) continue;
+      if (t == 0 || model.word_log[t-1].state == StateIdle) starts.push_back(t);
+    end
+  endfunction
+
+  function automatic void check_starts(string label, longint expected[$], int packets);
+    longint starts[$];
+    start_slots(starts);
+    check(starts == expected, $sformatf("%s: starts %p, expected %p", label, starts, expected));
+    check(packets_in_model() == packets, $sformatf(
+          "%s: %0d packets, expected %0d", label, packets_in_model(), packets));
+  endfunction
+
+  // Reset counts as a change before word 0, and every start or resume keeps
+  // the next start eight words away. The rise on word 21 falls before its
+  // held start on word 26, so it gives no attempt.
+  task automatic check_start_spacing();
+    model = new();
+    model.log_words = 1;
+    step_gates(1, 0);
+    step_gates(3, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(2, 1);
+    step_gates(1, 0);
+    step_gates(6, 1);
+    step_gates(200, 0);
+    check_starts("start spacing", '{2, 10, 18, 26}, 4);
+  endtask
+
+  // Changes of CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS and the
+  // selected zone's fields hold a start while the change is on word w, w - 1
+  // or w - 2. Writes of the same value and writes to another zone hold
+  // nothing.
+  task automatic check_start_changes();
+    start_bare();
+    step_gates(20, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(9, 0);
+    model.reg_write('h008, 32'h0000_4000);
+    step_gates(1, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h10C + 32 * 5, 32'h0000_0303);
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h118 + 32, 32'h0000_1234);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h114 + 32, model.reg_read('h114 + 32));
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h020, 32'h0000_0400);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h024, 32'h0000_0100);
+    step_gates(10, 1);
+    step_gates(200, 0);
+    check_starts("start changes", '{23, 40, 62, 80, 101, 120, 141, 163}, 8);
+  endtask
+
+  // Eight one-word attempts eight words apart leave words 11 to 67 low. The
+  // ninth rise on word 74 is held until the first of them, low on word 11,
+  // leaves the count after word 139, and a fall while held changes nothing.
+  task automatic check_attempts_in_flight();
+    longint expected[$];
+    start_bare();
+    step_gates(10, 0);
+    for (int k = 0; k < 8; k++) begin
+      expected.push_back(10 + 8 * k);
+      step_gates(1, 1);
+      step_gates(7, 0);
+    end
+    step_gates(36, 1);
+    step_gates(1, 0);
+    step_gates(99, 1);
+    step_gates(300, 0);
+    expected.push_back(140);
+    check_starts("attempts in flight", expected, 9);
+  endtask
+
+  // A wedge that ends two words after the start resumes on start + 8, one
+  // that ends later resumes at once.
+  task automatic check_early_resume();
+    int lengths[2] = '{2, 10};
+    foreach (lengths[i]) begin
+      longint start = 20;
+      longint resume = (lengths[i] + 2 < 8) ? start + 8 : start + 2 + lengths[i];
+      start_bare();
+      model.reg_write('h020, 2000);
+      model.reg_write('h024, 100);
+      step_gates(start, 0);
+      step_gates(2, 1);
+      step_gates(lengths[i], 1, 1);
+      step_gates(30, 1);
+      step_gates(200, 0);
+      check(
+          model.word_log[resume-1].state == StateWedge
+            && model.word_log[resume].state == StateSearch,
+          $sformatf(
+          "wedge of %0d words: slots %0d and %0d in states %0d and %0d",
+          lengths[i],
+          resume - 1,
+          resume,
+          model.word_log[resume-1].state,
+          model.word_log[resume].state
+          ));
+    end
+  endtask
+
+  // An attempt ends 2^19 words after its start word with the gate still high,
+  // and no new attempt starts until the gate has been low.
+  task automatic check_attempt_limit();
+    longint start = 10;
+    longint limit = start + (longint'(1) << 19);
+    start_bare(0);
+    model.reg_write('h004, 32'h0000_0410);
+    step_gates(start, 0);
+    step_gates(limit - start + 40, 1);
+    check(
+        model.word_log[start].state == StatePreset
+          && model.word_log[limit-1].state == StatePreset
+          && model.word_log[limit].state == StateIdle
+          && model.word_log[limit+39].state == StateIdle,
+        $sformatf(
+        "attempt limit: states %0d, %0d, %0d and %0d",
+        model.word_log[start].state,
+        model.word_log[limit-1].state,
+        model.word_log[limit].state,
+        model.word_log[limit+39].state
+        ));
+    step_gates(1, 0);
+    step_gates(10, 1);
+    check(model.word_log[limit+41].state == StatePreset,
+          "attempt limit: no start after the gate fell");
+  endtask
+
+  task automatic check_start_rules();
+    check_start_spacing();
+    check_start_changes();
+    check_attempts_in_flight();
+    check_early_resume();
+    check_attempt_limit();
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -3697,6 +3881,7 @@ module tb_model;
       check_meeting_events();
       check_start_taps();
       check_interrupts();
+      check_start_rules();
     end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);
