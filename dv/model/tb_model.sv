@@ -503,9 +503,12 @@ module tb_model;
     model.step('0, 0, 0);
     check(model.bit_count() == 4 && model.nco_phase() == 0, "first word at reset step");
 
-    // 1.5 samples per bit cycles 6, 5, 5
+    // 1.5 samples per bit cycles 6, 5, 5. Every start below waits out the
+    // three-word hold after its writes and the eight words after the last
+    // start.
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (3) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h60_0000, "loaded step");
     check(model.last_count == 6, "count of the load word");
@@ -524,6 +527,7 @@ module tb_model;
     // preset phase, a quarter bit is 0.375 samples
     model.step('0, 0, 0);
     model.reg_write('h008, 32'h0000_4000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.last_count == 6 && model.last_index[0] == 0 && model.last_phase[0] == 12,
           "quarter-bit preset position");
@@ -534,12 +538,14 @@ module tb_model;
     // clamps, preset scaled by the clamped step
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h0010_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h40_0000, "lower clamp");
     check(model.reg_read('h084) == 32'h0040_0000, "NCO_STEP after lower clamp");
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h00FF_FFFF);
     model.reg_write('h008, 32'h0000_8000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h90_0000, "upper clamp");
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
@@ -550,6 +556,7 @@ module tb_model;
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
     model.reg_write('h140, 32'h0040_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h80_0000 && model.word_state() == StateSearch,
           "loop-mode start word runs at the loop's own step");
@@ -563,6 +570,7 @@ module tb_model;
     // preset mode loads neither with the servo gate high nor without a low read gate
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 1);
     check(model.nco_step() == 'h40_0000, "load with servo gate high");
     model.step('0, 1, 0);
@@ -729,40 +737,40 @@ module tb_model;
       int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
       int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
       logic [31:0] acq_reset[16] = '{
-          32'h00FF00FF,
-          32'h00FF00FB,
-          32'h00FF00FE,
-          32'h00FF00FB,
-          32'h00FF00FF,
-          32'h00FF00E7,
-          32'h00FF00CB,
-          32'h00FF00B7,
-          32'h00FF00A5,
-          32'h00FF008E,
-          32'h00FF01D2,
-          32'h00FF01E6,
-          32'h00FF01D2,
-          32'h00FF01BC,
-          32'h00FF01B3,
-          32'h00DB0185
+          32'h1E8C_1FE3,
+          32'h1EC6_1FC4,
+          32'h1EC9_1FB0,
+          32'h1EC0_1F95,
+          32'h1EBA_00FF,
+          32'h1EA4_00E1,
+          32'h1E9C_00BD,
+          32'h1E8C_00AA,
+          32'h1E8C_0097,
+          32'h1FCB_01F6,
+          32'h1FDE_01EF,
+          32'h1FC9_01D7,
+          32'h1FA3_01AF,
+          32'h1FA2_01AE,
+          32'h1F8A_0195,
+          32'h1F99_0192
       };
       logic [31:0] trk_reset[16] = '{
-          32'h00FF00FF,
-          32'h00FF00FB,
-          32'h00FF00FE,
-          32'h00FF00FB,
-          32'h00FF00FF,
-          32'h00FF00E7,
-          32'h00FF00CB,
-          32'h01EA0192,
-          32'h009002DC,
-          32'h00B302E3,
-          32'h0099028C,
-          32'h01C90299,
-          32'h018702A8,
-          32'h01BD03BC,
-          32'h01B403B3,
-          32'h02DB0285
+          32'h008C_00E3,
+          32'h00C6_00C4,
+          32'h00C9_00B0,
+          32'h00C0_0095,
+          32'h00BA_01FF,
+          32'h1F92_0096,
+          32'h1F8A_01FC,
+          32'h00FA_01E3,
+          32'h00FB_01CA,
+          32'h1F82_01C5,
+          32'h00C7_01A0,
+          32'h00B2_018F,
+          32'h00D1_018C,
+          32'h0090_02E8,
+          32'h00B2_02EF,
+          32'h0089_02C3
       };
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
@@ -1351,11 +1359,11 @@ module tb_model;
 
     plans.push_back(plan_of(60, 1, 1, 144 + 1000 + 15, 3, 1));
 
-    // attempts queued behind each other
+    // attempts queued behind each other, starts eight words apart
     plans.push_back(plan_of(2, 0, 1, 144 + 1000 + 16, 0, 0));
     plans.push_back(plan_of(1, 0, 0, 16, 3, 1));
-    plans.push_back(plan_of(1, 0, 0, 8, 3, 1));
-    plans.push_back(plan_of(3, 0, 1, 160, 3, 1));
+    plans.push_back(plan_of(6, 0, 0, 8, 3, 1));
+    plans.push_back(plan_of(7, 0, 1, 160, 3, 1));
     plans.push_back(plan_of(1, 0, 0, 24, 3, 1));
 
     // tolerance 2 accepts two wrong bits and rejects three
@@ -1639,16 +1647,11 @@ module tb_model;
   endtask
 
   typedef struct {
-    int          psi[$];
-    longint      magnitude[$];
-    bit          first_of_search;
-    int unsigned zone_step;
-    int          expected;
+    int     psi[$];
+    longint magnitude[$];
+    bit     first_of_search;
+    int     expected;
   } skip_case_t;
-
-  localparam int unsigned Fast = 'h80_0000;
-  localparam int unsigned Edge = 'h50_0000;
-  localparam int unsigned Slow = 'h4F_FFFF;
 
   // Expected values below were worked out by hand from the fit formulas.
   task automatic check_fit();
@@ -1700,40 +1703,39 @@ module tb_model;
     check(sigma == 512 && psi_load == 3776, $sformatf(
           "four of five windows across zero: sigma %0d, psi %0d", sigma, psi_load));
 
-    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3), both
-    // only for a first window of a search at a step of 0x500000 or more
+    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3) with
+    // (W-2)·mag_0 < R, both only for a first window of a search
     begin
       skip_case_t skips[$] = '{
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Fast, 1},
-          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, Fast, 1},
-          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Edge, 1},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Slow, 0},
-          '{'{0, 0, 0}, '{99, 114, 0}, 1, Fast, 1},
-          '{'{0, 0, 0}, '{100, 114, 0}, 1, Fast, 0},
-          '{'{0, 0, 0}, '{0, 0, 0}, 1, Fast, 0},
-          '{'{0, 0}, '{0, 1000}, 1, Fast, 0},
-          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 1},
-          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 0},
-          '{'{1000, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 0},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
-          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Slow, 0},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 0, Fast, 0},
-          '{'{5000, 0, 0}, '{100, 100, 100}, 1, Fast, 0}
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, 0},
+          '{'{0, 0, 0}, '{99, 114, 0}, 1, 1},
+          '{'{0, 0, 0}, '{100, 114, 0}, 1, 0},
+          '{'{0, 0, 0}, '{0, 0, 0}, 1, 0},
+          '{'{0, 0}, '{0, 1000}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 1},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 0, 0},
+          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 0},
+          '{'{1000, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 101, 99, 0}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 101, 99, 50}, 1, 0},
+          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{5000, 0, 0}, '{99, 100, 100}, 1, 0}
       };
       foreach (skips[i]) begin
         int left_out = nrc_ref_acq::first_left_out(
-            skips[i].psi, skips[i].magnitude, skips[i].first_of_search, skips[i].zone_step
+            skips[i].psi, skips[i].magnitude, skips[i].first_of_search
         );
         check(left_out == skips[i].expected, $sformatf(
-              "window 0 of angles %p, magnitudes %p, first %0d, step 0x%h: left out %0d",
+              "window 0 of angles %p, magnitudes %p, first %0d: left out %0d",
               skips[i].psi,
               skips[i].magnitude,
               skips[i].first_of_search,
-              skips[i].zone_step,
               left_out
               ));
       end
@@ -2084,9 +2086,7 @@ module tb_model;
     check_preamble_load(0, 0, 4, 0.003, 0.30, 128, 0, 8, 1);
     check_preamble_load(9, 0, 3, -0.002, 0.60, 128, 0, 6, 1);
     check_preamble_load(7, 1, 4, 0.002, 0.40, 256, 3, 12, 1);
-
-    // below 1.25 samples per bit every window is kept
-    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 2, 0);
+    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 6, 1);
 
     // a preamble at exactly half a bit loads P = S/2
     begin
@@ -3258,9 +3258,9 @@ module tb_model;
     model.reg_write('h108, tone);
     model.reg_write('h114, thresh);
 
-    // sector C, fresh start after the bad packet
-    slot_c = driven + 4;
-    read_sector(period, 0, 600, 640);
+    // sector C, fresh start after the bad packet and the three-word hold
+    slot_c = driven + 3 + 4;
+    read_sector(period, 3, 600, 640);
     drive_medium(40, 0, 0);
 
     loads = model.loads;
@@ -3363,6 +3363,7 @@ module tb_model;
     model.reg_write('h008, 'h4000);
     model.reg_write('h024, 100);
     model.reg_write('h004, 32'h0000_0412);
+    drive_medium(3, 0, 0);
     start = driven;
     drive_medium(1, 1, 0);
     attempt = model.current;
@@ -3638,6 +3639,181 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Start rules
+  // ===========================================================================
+  // A bare model with DELAY 0 in every zone, so that slot t holds word t. The
+  // DELAY writes come before word 0 and only hold words 0 to 2.
+  function automatic void start_bare(bit trace = 1);
+    model = new();
+    model.log_words = 1;
+    model.trace_enable = trace;
+    for (int z = 0; z < 16; z++)
+    model.reg_write('h104 + 32 * z, nrc_model::zone_cfg_reset(z) & 32'hF0FF_FFFF);
+  endfunction
+
+  function automatic void step_gates(longint count, bit read_gate, bit servo_gate = 0);
+    repeat (count) model.step('0, read_gate, servo_gate);
+  endfunction
+
+  // slots at which the machine leaves Idle
+  function automatic void start_slots(output longint starts[$]);
+    starts.delete();
+    foreach (model.word_log[t]) begin
+      if (model.word_log[t].state == StateIdle) continue;
+      if (t == 0 || model.word_log[t-1].state == StateIdle) starts.push_back(t);
+    end
+  endfunction
+
+  function automatic void check_starts(string label, longint expected[$], int packets);
+    longint starts[$];
+    start_slots(starts);
+    check(starts == expected, $sformatf("%s: starts %p, expected %p", label, starts, expected));
+    check(packets_in_model() == packets, $sformatf(
+          "%s: %0d packets, expected %0d", label, packets_in_model(), packets));
+  endfunction
+
+  // Reset counts as a change before word 0, and every start or resume keeps
+  // the next start eight words away. The rise on word 21 falls before its
+  // held start on word 26, so it gives no attempt.
+  task automatic check_start_spacing();
+    model = new();
+    model.log_words = 1;
+    step_gates(1, 0);
+    step_gates(3, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(2, 1);
+    step_gates(1, 0);
+    step_gates(6, 1);
+    step_gates(200, 0);
+    check_starts("start spacing", '{2, 10, 18, 26}, 4);
+  endtask
+
+  // Changes of CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS and the
+  // selected zone's fields hold a start while the change is on word w, w - 1
+  // or w - 2. Writes of the same value and writes to another zone hold
+  // nothing.
+  task automatic check_start_changes();
+    start_bare();
+    step_gates(20, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(9, 0);
+    model.reg_write('h008, 32'h0000_4000);
+    step_gates(1, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h10C + 32 * 5, 32'h0000_0303);
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h118 + 32, 32'h0000_1234);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h114 + 32, model.reg_read('h114 + 32));
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h020, 32'h0000_0400);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h024, 32'h0000_0100);
+    step_gates(10, 1);
+    step_gates(200, 0);
+    check_starts("start changes", '{23, 40, 62, 80, 101, 120, 141, 163}, 8);
+  endtask
+
+  // Eight one-word attempts eight words apart leave words 11 to 67 low. The
+  // ninth rise on word 74 is held until the first of them, low on word 11,
+  // leaves the count after word 139, and a fall while held changes nothing.
+  task automatic check_attempts_in_flight();
+    longint expected[$];
+    start_bare();
+    step_gates(10, 0);
+    for (int k = 0; k < 8; k++) begin
+      expected.push_back(10 + 8 * k);
+      step_gates(1, 1);
+      step_gates(7, 0);
+    end
+    step_gates(36, 1);
+    step_gates(1, 0);
+    step_gates(99, 1);
+    step_gates(300, 0);
+    expected.push_back(140);
+    check_starts("attempts in flight", expected, 9);
+  endtask
+
+  // A wedge that ends two words after the start resumes on start + 8, one
+  // that ends later resumes at once.
+  task automatic check_early_resume();
+    int lengths[2] = '{2, 10};
+    foreach (lengths[i]) begin
+      longint start = 20;
+      longint resume = (lengths[i] + 2 < 8) ? start + 8 : start + 2 + lengths[i];
+      start_bare();
+      model.reg_write('h020, 2000);
+      model.reg_write('h024, 100);
+      step_gates(start, 0);
+      step_gates(2, 1);
+      step_gates(lengths[i], 1, 1);
+      step_gates(30, 1);
+      step_gates(200, 0);
+      check(
+          model.word_log[resume-1].state == StateWedge
+            && model.word_log[resume].state == StateSearch,
+          $sformatf(
+          "wedge of %0d words: slots %0d and %0d in states %0d and %0d",
+          lengths[i],
+          resume - 1,
+          resume,
+          model.word_log[resume-1].state,
+          model.word_log[resume].state
+          ));
+    end
+  endtask
+
+  // An attempt ends 2^19 words after its start word with the gate still high,
+  // and no new attempt starts until the gate has been low.
+  task automatic check_attempt_limit();
+    longint start = 10;
+    longint limit = start + (longint'(1) << 19);
+    start_bare(0);
+    model.reg_write('h004, 32'h0000_0410);
+    step_gates(start, 0);
+    step_gates(limit - start + 40, 1);
+    check(
+        model.word_log[start].state == StatePreset
+          && model.word_log[limit-1].state == StatePreset
+          && model.word_log[limit].state == StateIdle
+          && model.word_log[limit+39].state == StateIdle,
+        $sformatf(
+        "attempt limit: states %0d, %0d, %0d and %0d",
+        model.word_log[start].state,
+        model.word_log[limit-1].state,
+        model.word_log[limit].state,
+        model.word_log[limit+39].state
+        ));
+    step_gates(1, 0);
+    step_gates(10, 1);
+    check(model.word_log[limit+41].state == StatePreset,
+          "attempt limit: no start after the gate fell");
+  endtask
+
+  task automatic check_start_rules();
+    check_start_spacing();
+    check_start_changes();
+    check_attempts_in_flight();
+    check_early_resume();
+    check_attempt_limit();
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -3697,6 +3873,7 @@ module tb_model;
       check_meeting_events();
       check_start_taps();
       check_interrupts();
+      check_start_rules();
     end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);
