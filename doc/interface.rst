@@ -703,22 +703,34 @@ with that cause (section `Split sectors`_). A PRE_TIMEOUT of 0 acts as 1.
 Load
 ----
 
-The fit takes the last ``W`` windows, ``m = 0`` to ``W - 1`` in order.
+The fit takes the last ``W`` windows of the run, ``m = 0`` to ``W - 1`` in
+order. A read gate that rises before the preamble can leave the first
+window of the search partly before it, and the angle of such a window
+tilts the fit. Window 0 is therefore left out of the fit (``k = 1``) when
+it is the first window of its search, ``W >= 3`` and
+
+.. code-block:: text
+
+   8·(W - 2)·mag_0 < 7·R        R = sum over m = 1 to W - 2 of mag_m
+
+Otherwise ``k = 0``. The last window of the run does not enter ``R``. The
+fit uses the ``V = W - k`` windows ``m = k`` to ``W - 1``, and the angle of
+window 0 remains the origin ``psi_0`` when that window is left out.
 
 .. code-block:: text
 
    d_m   = sext_16(psi_m - psi_0)
-   S1    = sum d_m
-   S2    = sum (2m - W + 1)·d_m
+   S1    = sum over m = k to W - 1 of d_m
+   S2    = sum over m = k to W - 1 of (2·(m - k) - V + 1)·d_m
    sigma = (S2 · RW) >>> 16         slope, 2^-16 cycles per window
    mean  = (S1 · VW) >>> 16
    psi_L = psi_0 + mean + ((sigma · (n_L - n_c)) >>> log2(N))    mod 2^16
 
-with ``RW = floor(2^16·6/(W·(W²-1)) + 0.5)`` and ``VW = floor(2^16/W +
+with ``RW = floor(2^16·6/(V·(V²-1)) + 0.5)`` and ``VW = floor(2^16/V +
 0.5)``. ``n_c`` is the sample at the centre of the fit, the first sample of
-window ``m = 0`` plus ``N·W/2``, and ``n_L = 8·w_L`` is lane 0 of the load
-word ``w_L`` (section `Preamble correlator`_). ``n_L - n_c`` is negative when
-the delay line places the load word before the centre of the fit.
+window ``m = k`` plus ``N·V/2``, and ``n_L = 8·w_L`` is lane 0 of the load
+word ``w_L`` (section `Preamble correlator`_). ``n_L - n_c`` is negative
+when the delay line places the load word before the centre of the fit.
 
 A start on word *w* in slot *s* sets ``B`` and ``F`` as section `Starts and
 the held frequency`_ states, and the step of slot *s* + 1 onward uses them.
