@@ -704,22 +704,36 @@ Load
 ----
 
 The fit takes the last ``W`` windows of the run, ``m = 0`` to ``W - 1`` in
-order. A read gate that rises before the preamble can leave the first
-window of the search partly before it, and the angle of such a window
-tilts the fit. Window 0 is therefore left out of the fit (``k = 1``) when
-it is the first window of its search, ``W >= 3`` and
-
-.. code-block:: text
-
-   8·(W - 2)·mag_0 < 7·R        R = sum over m = 1 to W - 2 of mag_m
-
-Otherwise ``k = 0``. The last window of the run does not enter ``R``. The
-fit uses the ``V = W - k`` windows ``m = k`` to ``W - 1``, and the angle of
-window 0 remains the origin ``psi_0`` when that window is left out.
+order, with
 
 .. code-block:: text
 
    d_m   = sext_16(psi_m - psi_0)
+
+A read gate that rises before the preamble can place the start of the
+preamble in the first window of the search. The angle of such a window lies
+above the line through the later windows and tilts the fit, often with
+little loss of magnitude. Window 0 is therefore left out of the fit (``k =
+1``) when it is the first window of its search, the zone step ``S_z`` is at
+least 0x500000 (1.25 samples per bit, ``S_z`` being the clamped zone step
+of the attempt), and either of these tests holds:
+
+.. code-block:: text
+
+   magnitude   W >= 3  and  8·(W - 2)·mag_0 < 7·R      R = sum over m = 1 to W - 2 of mag_m
+   angle       W >= 4  and  Q > 512·(W - 2)·(W - 3)    Q = sum over m = 1 to W - 2 of (3·m - 2·W + 3)·d_m
+
+Otherwise ``k = 0``. ``2·Q/((W - 2)·(W - 3))`` is the height of ``psi_0``
+above the least-squares line through windows 1 to ``W - 2``, so the angle
+test leaves window 0 out when it lies more than 1/64 cycle above that line.
+The last window of the run enters neither test. With a smaller zone step
+the start word covers all but at most two samples of the read gate's lead
+of 8 bits, and every window is kept. The fit uses the ``V = W - k`` windows
+``m = k`` to ``W - 1``, and the angle of window 0 remains the origin
+``psi_0`` when that window is left out.
+
+.. code-block:: text
+
    S1    = sum over m = k to W - 1 of d_m
    S2    = sum over m = k to W - 1 of (2·(m - k) - V + 1)·d_m
    sigma = (S2 · RW) >>> 16         slope, 2^-16 cycles per window
