@@ -33,6 +33,8 @@ module nrc_acq_fit
     // window results, a window ending in word E in cycle c_E+9
     output logic         [   AngleWidth-1:0] origin_o,
     input  logic                             window_valid_i,
+    input  logic                             lead_i,
+    input  logic         [     MagWidth-1:0] mag_i,
     input  logic         [   AngleWidth-1:0] angle_i,
     input  logic         [   AngleWidth-1:0] delta_i,
     input  logic         [   AngleWidth-1:0] load_theta_i,
@@ -69,6 +71,8 @@ module nrc_acq_fit
   localparam int unsigned CompareWidth = 50;
   localparam int unsigned CenterWords = 11;  // load lead beyond the window's last word, less one
   localparam int unsigned DrainCycles = 8;
+  localparam int unsigned MagSumWidth = MagWidth + WinCountWidth;
+  localparam int unsigned MagTestWidth = MagSumWidth + 4;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
 
   localparam logic [AngleWidth-1:0] EighthTurn = 16'h2000;
@@ -235,21 +239,114 @@ module nrc_acq_fit
   // ===========================================================================
   // Settings of the search
   // ===========================================================================
-  // n_L - n_c = 8 * (11 - D) + N * W / 2 samples
+  // n_L - n_c = 8 * (11 - D) + N * V / 2 samples, V the windows fitted
   weights_t                        weights_q;
   logic signed [    DistWidth-1:0] distance_q;
   logic        [WinCountWidth-1:0] windows;
+  logic        [WinCountWidth-1:0] fitted;
+  logic                            drop_lead;
 
   assign windows = (win_count < WinCountWidth'(2)) ? WinCountWidth'(2) : win_count;
+  assign fitted  = drop_lead ? windows - WinCountWidth'(1) : windows;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weights_q  <= '0;
       distance_q <= '0;
     end else begin
-      weights_q <= Weights[windows];
+      weights_q <= Weights[fitted];
       distance_q <= (DistWidth'(CenterWords) - DistWidth'(delay_i)) * DistWidth'(8) +
-                    (DistWidth'(windows) << (win32_i ? 4 : 3));
+                    (DistWidth'(fitted) << (win32_i ? 4 : 3));
+    end
+  end
+
+  // ===========================================================================
+  // Leading window test
+  // ===========================================================================
+  // Both sums start at window 0 with the right-hand side of their test
+  // already subtracted, so only signs are read. They are read in the cycle
+  // after window W - 2, because the weights must be settled before the last
+  // window arrives two cycles later. A drop is cleared when the drain ends,
+  // since a window of the old search can still be its last one until then.
+  localparam int unsigned LeanCoefWidth = WinCountWidth + 3;
+  localparam int unsigned TermWidth = AngleWidth + LeanCoefWidth;
+  localparam int unsigned LeanWidth = TermWidth + WinCountWidth + 1;
+  localparam logic [StepWidth-1:0] LeadStepMin = StepWidth'(5) << (StepFrac - 2);
+
+  typedef logic signed [LeanWidth-1:0] lean_t;
+
+  function automatic lean_t [MaxWindows:0] lean_limits();
+    for (int count = 0; count <= MaxWindows; count++) begin
+      lean_limits[count] = (count >= 4) ? lean_t'(512 * (count - 2) * (count - 3)) : '0;
+    end
+  endfunction
+
+  localparam lean_t [MaxWindows:0] LeanLimit = lean_limits();
+
+  logic        [WinCountWidth-1:0] index_q;
+  logic        [WinCountWidth-1:0] index;
+  logic                            in_test;
+  logic signed [ MagTestWidth-1:0] balance_q;
+  logic signed [ MagTestWidth-1:0] lead_term;
+  logic signed [ MagTestWidth-1:0] mag_term;
+  angle_t                          lead_angle_q;
+  logic signed [LeanCoefWidth-1:0] coef;
+  logic signed [    TermWidth-1:0] term_q;
+  logic                            term_valid_q;
+  lean_t                           lean_q;
+  lean_t                           lean_next;
+  logic                            step_ok;
+  logic                            angle_drop;
+  logic                            test_q;
+  logic                            drop_q;
+
+  assign index = lead_i ? '0 : index_q;
+  assign in_test = !lead_i && (index <= windows - WinCountWidth'(2));
+  assign lead_term = MagTestWidth'(mag_i * MagSumWidth'(windows - WinCountWidth'(2))) <<< 3;
+  assign mag_term = (MagTestWidth'(mag_i) <<< 3) - MagTestWidth'(mag_i);
+  assign coef      = (LeanCoefWidth'(index) <<< 1) + LeanCoefWidth'(index) -
+                     (LeanCoefWidth'(windows) <<< 1) + LeanCoefWidth'(3);
+
+  // 0x500000 and above, the zone step of at least 1.25 samples per bit
+  assign step_ok = (zone_step >= LeadStepMin);
+  assign lean_next = lean_q + (term_valid_q ? LeanWidth'(term_q) : '0);
+  assign angle_drop = (windows >= WinCountWidth'(4)) && (lean_next > 0);
+  assign drop_lead = test_q ? (step_ok && (balance_q[MagTestWidth-1] || angle_drop)) : drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q      <= '0;
+      balance_q    <= '0;
+      lead_angle_q <= '0;
+      term_q       <= '0;
+      term_valid_q <= 1'b0;
+      lean_q       <= '0;
+      test_q       <= 1'b0;
+      drop_q       <= 1'b0;
+    end else begin
+      test_q <= window_valid_i && (windows >= WinCountWidth'(3)) &&
+                (index == windows - WinCountWidth'(2));
+      term_valid_q <= window_valid_i && in_test;
+      term_q <= TermWidth'(diff_t'(angle_i - lead_angle_q)) * TermWidth'(coef);
+      lean_q <= lean_next;
+
+      if (window_valid_i) begin
+        drop_q <= 1'b0;
+        if (lead_i || (index_q != '1)) begin
+          index_q <= index + 1'b1;
+        end
+        if (lead_i) begin
+          balance_q    <= lead_term;
+          lead_angle_q <= angle_i;
+          lean_q       <= -LeanLimit[windows];
+        end else if (in_test) begin
+          balance_q <= balance_q - mag_term;
+        end
+      end else if (drain_q == DrainWidth'(1)) begin
+        drop_q <= 1'b0;
+      end else begin
+        drop_q <= drop_lead;
+      end
     end
   end
 
@@ -537,5 +634,9 @@ module nrc_acq_fit
   `NRC_ASSERT(StepSettledForLoad_A, load_o |-> $stable(step_o))
   `NRC_ASSERT(SumsReadyForNextWindow_A, !(window_valid_i && diff_valid_q))
   `NRC_ASSERT(AuxRequestsBounded_A, requests_q <= 2'd2)
+  `NRC_ASSERT(FitsTwoWindows_A, fitted >= WinCountWidth'(2))
+  `NRC_ASSERT(LeadTestBeforeLastWindow_A, !(test_q && window_valid_i))
+  `NRC_ASSERT(DropOnlyFromRun_A, !drop_lead || (windows >= WinCountWidth'(3)))
+  `NRC_ASSERT(LeanTermsBetweenWindows_A, !(term_valid_q && window_valid_i))
 
 endmodule

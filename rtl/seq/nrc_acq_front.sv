@@ -67,6 +67,7 @@ module nrc_acq_front
   typedef struct packed {
     logic [EpochWidth-1:0]     epoch;
     logic [AttemptIdWidth-1:0] attempt;
+    logic                      lead;     // first window of its search
     logic                      timeout;
   } window_tag_t;
 
@@ -358,10 +359,12 @@ module nrc_acq_front
   logic [7:0] window_limit;
   logic       win_first;
   logic       win_last;
+  logic       win_lead;
 
   assign feed = (state_q == FrontSearch) && !start && !search_entry && !read_low && !servo_high;
   assign win_first = (win_pos_q == 2'd0);
   assign win_last = (win_pos_q == (win32_q ? 2'd3 : 2'd1));
+  assign win_lead = (windows_done_q == '0);
   assign window_limit = (cfg_i.pre_timeout == '0) ? 8'd1 : cfg_i.pre_timeout;
   assign timeout_window = win_last && ((windows_done_q + 8'd1) == window_limit);
 
@@ -424,7 +427,7 @@ module nrc_acq_front
       .search_first_i(search_entry),
       .window_first_i(win_first),
       .window_last_i (win_last),
-      .tag_i         ({epoch_q, attempt_q, timeout_window}),
+      .tag_i         ({epoch_q, attempt_q, win_lead, timeout_window}),
       .win32_i       (win32_q),
       .tone_inc_i    (tone_inc_q),
       .load_lead_i   (load_lead),
@@ -465,6 +468,8 @@ module nrc_acq_front
       .freq_i        (freq_i),
       .origin_o      (origin),
       .window_valid_i(window_valid),
+      .lead_i        (window_tag.lead),
+      .mag_i         (window_mag),
       .angle_i       (window_angle),
       .delta_i       (window_delta),
       .load_theta_i  (window_theta),
