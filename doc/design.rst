@@ -178,6 +178,143 @@ saturates the window vector by testing the bits above the 24-bit result,
 the fit presents the target and tap vectors from registers, and the servo
 unit only shifts its sums.
 
+Preamble fit
+------------
+
+The fit keeps the sums of the older windows of a run ready before its last
+window arrives, so that the last window adds only its own products. A read
+gate that rises up to 8 bits before the preamble starts the first window of
+the search 8 samples after the gate, so in zones of more than 1.25 samples
+per bit that window can hold the start of the preamble. Its angle then lies
+0.015 to 0.05 cycle above the line through the later windows, while its
+magnitude stays within about 15 % of theirs unless four or more of its
+samples precede the preamble. With ten windows in zone 0 such a window
+moves the measured frequency by up to 0.07 %. The fit therefore leaves it
+out by the magnitude and angle tests of the specification.
+
+Both tests are accumulated from window 0 of the search, with their limits
+subtracted at the start, and their signs are read in the cycle after window
+``W - 2``. The weights and centre distance of ``W - 1`` windows are then
+registered before the last window arrives two cycles later. The sums of the
+older windows are the same for both fits, because ``d_0 = 0`` and ``psi_0``
+stays the origin, so the load keeps slot ``E + 12``, its position in the
+preamble and the 64-word latency.
+
+The angle test also drops a clean window whose angle noise puts it above
+the line, and this costs accuracy at low SNR. The results of ``acq_stats
++seed=1 +acq_count=1000 +acq_zone=z`` before and after the two tests, with
+the loop gains and zone settings of the starting point, are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 20 20 20 20
+
+   * - Zone
+     - SNR (dB)
+     - Failed, before
+     - Failed, after
+     - Frequency error before (% rms, worst)
+     - Frequency error after (% rms, worst)
+   * - 0
+     - 26
+     - 5
+     - 3
+     - 0.040, 0.160
+     - 0.036, 0.130
+   * - 7
+     - 26
+     - 0
+     - 0
+     - 0.041, 0.171
+     - 0.037, 0.132
+   * - 15
+     - 26
+     - 0
+     - 0
+     - 0.031, 0.119
+     - 0.031, 0.119
+   * - 0
+     - 20
+     - 326
+     - 342
+     - 0.073, 0.254
+     - 0.076, 0.335
+   * - 7
+     - 20
+     - 138
+     - 162
+     - 0.069, 0.224
+     - 0.074, 0.255
+   * - 15
+     - 20
+     - 69
+     - 69
+     - 0.056, 0.187
+     - 0.056, 0.187
+
+Zone 15 keeps every window, so its figures do not change. The worst
+frequency error left by a load at 20 dB is 0.335 % (zone 0), and the
+timing loop must pull in that much for every load to hold lock there.
+
+Acquisition failures at 20 dB
+-----------------------------
+
+The failed attempts of ``acq_stats +seed=1 +acq_count=256`` at 20 dB in
+zone 0 are classified in the following table, before and after the two
+tests.
+An attempt is put down to the first cause that applies, and the last column
+counts those whose first window held the start of the preamble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Cause
+     - Before
+     - After
+     - First window tilted, before
+   * - No load. One window of the first 15 missed PRE_THRESH (0.8 of the
+       preamble magnitude) by noise, and no run of ten windows fitted in
+       the rest of the preamble, so the search ended after PRE_TIMEOUT
+     - 7
+     - 7
+     - 0
+   * - Late load. A missed window restarted the run, and the load landed
+       after preamble bit 128, past the start of the mark
+     - 4
+     - 4
+     - 0
+   * - Slip after a load that left 0.10 % or more of frequency error, the
+       pull-in of the largest gain codes in zone 0
+     - 37
+     - 37
+     - 9
+   * - Slip after a load within 0.10 %, with phase noise in Acquire
+     - 14
+     - 14
+     - 1
+   * - Bit errors without a slip, from a phase error above 0.08 bit
+     - 14
+     - 11
+     - 3
+   * - Mark missed or taken late by bit errors at a phase error below 0.08
+       bit
+     - 14
+     - 10
+     - 2
+   * - Total
+     - 90
+     - 83
+     - 15
+
+No failure came from the image, from a wrap of the CORDIC angle (the angles
+of every fit lay within 0.3 cycle of the first) or from the fit arithmetic,
+because a floating-point fit of the same window angles gives every load's
+frequency within 0.0024 %. The frequency error of the load is set by the
+angle noise of ten 16-sample windows at 20 dB (0.074 % rms), and the missed
+windows by PRE_THRESH at 0.8 of the preamble magnitude.
+
 Framer
 ------
 
