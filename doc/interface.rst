@@ -720,13 +720,18 @@ of the attempt), and either of these tests holds:
 
 .. code-block:: text
 
-   magnitude   W >= 3  and  8·(W - 2)·mag_0 < 7·R      R = sum over m = 1 to W - 2 of mag_m
-   angle       W >= 4  and  Q > 512·(W - 2)·(W - 3)    Q = sum over m = 1 to W - 2 of (3·m - 2·W + 3)·d_m
+   magnitude   W >= 3  and  8·(W - 2)·mag_0 < 7·R
+   angle       W >= 4  and  Q > 512·(W - 2)·(W - 3)  and  (W - 2)·mag_0 < R
+
+   R = sum over m = 1 to W - 2 of mag_m
+   Q = sum over m = 1 to W - 2 of (3·m - 2·W + 3)·d_m
 
 Otherwise ``k = 0``. ``2·Q/((W - 2)·(W - 3))`` is the height of ``psi_0``
 above the least-squares line through windows 1 to ``W - 2``, so the angle
-test leaves window 0 out when it lies more than 1/64 cycle above that line.
-The last window of the run enters neither test. With a smaller zone step
+test leaves window 0 out when it lies more than 1/64 cycle above that line
+and its magnitude is below the mean of windows 1 to ``W - 2``. The second
+condition keeps most windows that noise alone lifts above the line. The
+last window of the run enters neither test. With a smaller zone step
 the start word covers all but at most two samples of the read gate's lead
 of 8 bits, and every window is kept. The fit uses the ``V = W - k`` windows
 ``m = k`` to ``W - 1``, and the angle of window 0 remains the origin
