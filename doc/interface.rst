@@ -714,9 +714,8 @@ A read gate that rises before the preamble can place the start of the
 preamble in the first window of the search. The angle of such a window lies
 above the line through the later windows and tilts the fit, often with
 little loss of magnitude. Window 0 is therefore left out of the fit (``k =
-1``) when it is the first window of its search, the zone step ``S_z`` is at
-least 0x500000 (1.25 samples per bit, ``S_z`` being the clamped zone step
-of the attempt), and either of these tests holds:
+1``) when it is the first window of its search and either of these tests
+holds:
 
 .. code-block:: text
 
@@ -731,11 +730,9 @@ above the least-squares line through windows 1 to ``W - 2``, so the angle
 test leaves window 0 out when it lies more than 1/64 cycle above that line
 and its magnitude is below the mean of windows 1 to ``W - 2``. The second
 condition keeps most windows that noise alone lifts above the line. The
-last window of the run enters neither test. With a smaller zone step
-the start word covers all but at most two samples of the read gate's lead
-of 8 bits, and every window is kept. The fit uses the ``V = W - k`` windows
-``m = k`` to ``W - 1``, and the angle of window 0 remains the origin
-``psi_0`` when that window is left out.
+last window of the run enters neither test. The fit uses the ``V = W - k``
+windows ``m = k`` to ``W - 1``, and the angle of window 0 remains the
+origin ``psi_0`` when that window is left out.
 
 .. code-block:: text
 
