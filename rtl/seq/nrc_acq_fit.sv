@@ -263,7 +263,7 @@ module nrc_acq_fit
   // ===========================================================================
   // Leading window test
   // ===========================================================================
-  // Both sums start at window 0 with the right-hand side of their test
+  // The three sums start at window 0 with the right-hand side of their test
   // already subtracted, so only signs are read. They are read in the cycle
   // after window W - 2, because the weights must be settled before the last
   // window arrives two cycles later. A drop is cleared when the drain ends,
@@ -271,7 +271,6 @@ module nrc_acq_fit
   localparam int unsigned LeanCoefWidth = WinCountWidth + 3;
   localparam int unsigned TermWidth = AngleWidth + LeanCoefWidth;
   localparam int unsigned LeanWidth = TermWidth + WinCountWidth + 1;
-  localparam logic [StepWidth-1:0] LeadStepMin = StepWidth'(5) << (StepFrac - 2);
 
   typedef logic signed [LeanWidth-1:0] lean_t;
 
@@ -287,6 +286,8 @@ module nrc_acq_fit
   logic        [WinCountWidth-1:0] index;
   logic                            in_test;
   logic signed [ MagTestWidth-1:0] balance_q;
+  logic signed [ MagTestWidth-1:0] level_q;
+  logic signed [ MagTestWidth-1:0] lead_level;
   logic signed [ MagTestWidth-1:0] lead_term;
   logic signed [ MagTestWidth-1:0] mag_term;
   angle_t                          lead_angle_q;
@@ -295,28 +296,27 @@ module nrc_acq_fit
   logic                            term_valid_q;
   lean_t                           lean_q;
   lean_t                           lean_next;
-  logic                            step_ok;
   logic                            angle_drop;
   logic                            test_q;
   logic                            drop_q;
 
   assign index = lead_i ? '0 : index_q;
   assign in_test = !lead_i && (index <= windows - WinCountWidth'(2));
-  assign lead_term = MagTestWidth'(mag_i * MagSumWidth'(windows - WinCountWidth'(2))) <<< 3;
+  assign lead_level = MagTestWidth'(mag_i * MagSumWidth'(windows - WinCountWidth'(2)));
+  assign lead_term = lead_level <<< 3;
   assign mag_term = (MagTestWidth'(mag_i) <<< 3) - MagTestWidth'(mag_i);
   assign coef      = (LeanCoefWidth'(index) <<< 1) + LeanCoefWidth'(index) -
                      (LeanCoefWidth'(windows) <<< 1) + LeanCoefWidth'(3);
 
-  // 0x500000 and above, the zone step of at least 1.25 samples per bit
-  assign step_ok = (zone_step >= LeadStepMin);
   assign lean_next = lean_q + (term_valid_q ? LeanWidth'(term_q) : '0);
-  assign angle_drop = (windows >= WinCountWidth'(4)) && (lean_next > 0);
-  assign drop_lead = test_q ? (step_ok && (balance_q[MagTestWidth-1] || angle_drop)) : drop_q;
+  assign angle_drop = (windows >= WinCountWidth'(4)) && (lean_next > 0) && level_q[MagTestWidth-1];
+  assign drop_lead = test_q ? (balance_q[MagTestWidth-1] || angle_drop) : drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q      <= '0;
       balance_q    <= '0;
+      level_q      <= '0;
       lead_angle_q <= '0;
       term_q       <= '0;
       term_valid_q <= 1'b0;
@@ -337,10 +337,12 @@ module nrc_acq_fit
         end
         if (lead_i) begin
           balance_q    <= lead_term;
+          level_q      <= lead_level;
           lead_angle_q <= angle_i;
           lean_q       <= -LeanLimit[windows];
         end else if (in_test) begin
           balance_q <= balance_q - mag_term;
+          level_q   <= level_q - MagTestWidth'(mag_i);
         end
       end else if (drain_q == DrainWidth'(1)) begin
         drop_q <= 1'b0;
