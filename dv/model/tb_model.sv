@@ -194,7 +194,7 @@ module tb_model;
   // ===========================================================================
   task automatic check_adaptation();
     nrc_ref_adapt adapt = new();
-    int           history[10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
+    int           history       [10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
 
     // sums over one word, landing nine edges after its slot
     adapt.add_bit(5, history);
@@ -711,10 +711,44 @@ module tb_model;
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       // per-zone reset table of the specification
-      int          delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
-      int          windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
-      logic [31:0] acq_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
-      logic [31:0] trk_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+      int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+      int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      logic [31:0] acq_reset[16] = '{
+          32'h00FF00FF,
+          32'h00FF00FB,
+          32'h00FF00FE,
+          32'h00FF00FB,
+          32'h00FF00FF,
+          32'h00FF00E7,
+          32'h00FF00CB,
+          32'h00FF00B7,
+          32'h00FF00A5,
+          32'h00FF008E,
+          32'h00FF01D2,
+          32'h00FF01E6,
+          32'h00FF01D2,
+          32'h00FF01BC,
+          32'h00FF01B3,
+          32'h00DB0185
+      };
+      logic [31:0] trk_reset[16] = '{
+          32'h00FF00FF,
+          32'h00FF00FB,
+          32'h00FF00FE,
+          32'h00FF00FB,
+          32'h00FF00FF,
+          32'h00FF00E7,
+          32'h00FF00CB,
+          32'h01EA0192,
+          32'h009002DC,
+          32'h00B302E3,
+          32'h0099028C,
+          32'h01C90299,
+          32'h018702A8,
+          32'h01BD03BC,
+          32'h01B403B3,
+          32'h02DB0285
+      };
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
@@ -1551,6 +1585,18 @@ module tb_model;
     end
   endtask
 
+  typedef struct {
+    int          psi[$];
+    longint      magnitude[$];
+    bit          first_of_search;
+    int unsigned zone_step;
+    int          expected;
+  } skip_case_t;
+
+  localparam int unsigned Fast = 'h80_0000;
+  localparam int unsigned Edge = 'h50_0000;
+  localparam int unsigned Slow = 'h4F_FFFF;
+
   // Expected values below were worked out by hand from the fit formulas.
   task automatic check_fit();
     int     psi      [$];
@@ -1565,28 +1611,80 @@ module tb_model;
     end
 
     psi = '{100, 300, 500};
-    nrc_ref_acq::fit(psi, 16, 0, 112, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
     check(sigma == 200 && psi_load == 1399, $sformatf(
           "rising fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{'h0010, 'hFF10, 'hFE10, 'hFD10};
-    nrc_ref_acq::fit(psi, 32, 800, 1000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 800, 1000, 0, sigma, psi_load);
     check(sigma == -257 && psi_load == 64075, $sformatf(
           "falling fit across zero: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{65000, 500};
-    nrc_ref_acq::fit(psi, 16, 64, 200, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 64, 200, 0, sigma, psi_load);
     check(sigma == 1036 && psi_load == 7752, $sformatf(
           "two-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{0, 10, 20, 30, 40};
-    nrc_ref_acq::fit(psi, 16, 0, 100, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 100, 0, sigma, psi_load);
     check(sigma == 10 && psi_load == 56, $sformatf(
           "five-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{1234, 1234, 1234, 1234, 1234, 1234};
-    nrc_ref_acq::fit(psi, 32, 0, 5000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 0, 5000, 0, sigma, psi_load);
     check(sigma == 0 && psi_load == 1234, "flat fit");
+
+    // window 0 left out but kept as the angle origin
+    psi = '{5000, 100, 300};
+    nrc_ref_acq::fit(psi, 16, 0, 112, 1, sigma, psi_load);
+    check(sigma == 200 && psi_load == 1200, $sformatf(
+          "fit without window 0: sigma %0d, psi %0d", sigma, psi_load));
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
+    check(sigma == -2350 && psi_load == 54411, $sformatf(
+          "same windows with window 0: sigma %0d, psi %0d", sigma, psi_load));
+    psi = '{'hF000, 'hFF00, 'h0100, 'h0300, 'h0500};
+    nrc_ref_acq::fit(psi, 32, 800, 1100, 1, sigma, psi_load);
+    check(sigma == 512 && psi_load == 3776, $sformatf(
+          "four of five windows across zero: sigma %0d, psi %0d", sigma, psi_load));
+
+    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3), both
+    // only for a first window of a search at a step of 0x500000 or more
+    begin
+      skip_case_t skips[$] = '{
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Fast, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, Fast, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, Fast, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Edge, 1},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Slow, 0},
+          '{'{0, 0, 0}, '{99, 114, 0}, 1, Fast, 1},
+          '{'{0, 0, 0}, '{100, 114, 0}, 1, Fast, 0},
+          '{'{0, 0, 0}, '{0, 0, 0}, 1, Fast, 0},
+          '{'{0, 0}, '{0, 1000}, 1, Fast, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 1},
+          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 0},
+          '{'{1000, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
+          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Slow, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 0, Fast, 0},
+          '{'{5000, 0, 0}, '{100, 100, 100}, 1, Fast, 0}
+      };
+      foreach (skips[i]) begin
+        int left_out = nrc_ref_acq::first_left_out(
+            skips[i].psi, skips[i].magnitude, skips[i].first_of_search, skips[i].zone_step
+        );
+        check(left_out == skips[i].expected, $sformatf(
+              "window 0 of angles %p, magnitudes %p, first %0d, step 0x%h: left out %0d",
+              skips[i].psi,
+              skips[i].magnitude,
+              skips[i].first_of_search,
+              skips[i].zone_step,
+              left_out
+              ));
+      end
+    end
 
     // 100/65536 cycles per 16-sample window at 2.0 samples per bit
     check(nrc_ref_acq::freq_add(32'h80_0000, 100, 16) == -1638400, "frequency from the slope");
@@ -1811,8 +1909,12 @@ module tb_model;
     step_bound = 4.0 * period * period * window * slope / real'(size) + 0.0002;
   endfunction
 
+  // With lead >= 0 the preamble starts that many samples into the first
+  // window instead of before the start word, and skip is the expected choice
+  // of the fit.
   task automatic check_preamble_load(int zone, bit win32, int count, real offset, real fraction,
-                                     int preamble_bits, int delay_words = 0);
+                                     int preamble_bits, int delay_words = 0, int lead = -1,
+                                     int skip = 0);
     real period = zone_period(zone) * (1.0 + offset);
     int size = win32 ? 32 : 16;
     int start = 40;
@@ -1841,9 +1943,11 @@ module tb_model;
         fraction,
         delay_words
     );
+    if (lead >= 0) label = {label, $sformatf(", lead %0d", lead)};
     start_medium();
     setup_loop(zone, win32, count, thresh, 0, 0, delay_words);
-    track = new(8.0 * start - (4.0 + fraction) * period, period);
+    if (lead >= 0) track = new(8.0 * (start + 1) + real'(lead) + fraction * period, period);
+    else track = new(8.0 * start - (4.0 + fraction) * period, period);
     track.write_preamble(preamble_bits);
     track.write_mark(Mark, 16);
     track.write_data(600, 1);
@@ -1860,6 +1964,8 @@ module tb_model;
     check(load.word == load_word && load.slot == load_slot && !load.held, $sformatf(
           "%s: load on word %0d in slot %0d, expected %0d", label, load.word, load.slot, load_word
           ));
+    check(load.windows == count && load.skip == skip, $sformatf(
+          "%s: fit of %0d windows leaving out %0d", label, load.windows, load.skip));
     check(model.delay() == delay_words && model.reg_read('h080) >> 12 == delay_words, $sformatf(
           "%s: delay in use %0d", label, model.delay()));
 
@@ -1883,8 +1989,8 @@ module tb_model;
 
     // phase of the first loaded bit and the loaded frequency
     bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
-    distance = 8 * (load_word - start - 1) - size * count / 2;
-    fit_bounds(zone, period, size, count, (distance < 0) ? -distance : distance, phase_bound,
+    distance = 8 * (load_word - start - 1) - size * skip - size * (count - skip) / 2;
+    fit_bounds(zone, period, size, count - skip, (distance < 0) ? -distance : distance, phase_bound,
                step_bound);
     error = first_bit_error(track, model.word_log[load_slot]);
     step_error = real'(model.word_log[load_slot+1].step) / StepUnit - period;
@@ -1921,6 +2027,14 @@ module tb_model;
     check_preamble_load(8, 0, 9, 0.002, 0.71, 256, 6);
     check_preamble_load(12, 1, 15, -0.003, 0.33, 600, 9);
 
+    // a gate that rises before the preamble leaves a weak first window
+    check_preamble_load(0, 0, 4, 0.003, 0.30, 128, 0, 8, 1);
+    check_preamble_load(9, 0, 3, -0.002, 0.60, 128, 0, 6, 1);
+    check_preamble_load(7, 1, 4, 0.002, 0.40, 256, 3, 12, 1);
+
+    // below 1.25 samples per bit every window is kept
+    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 2, 0);
+
     // a preamble at exactly half a bit loads P = S/2
     begin
       int required = nrc_ref_acq::required_phase(
@@ -1935,9 +2049,20 @@ module tb_model;
   // ===========================================================================
   // Phase tracking after a load put a sixteenth of a bit late
   // ===========================================================================
-  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK
+  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK, exponents signed
   function automatic logic [31:0] loop_gains(int kp, int ep, int ki, int ei);
-    return (32'(ei) << 24) | (32'(ki) << 16) | (32'(ep) << 8) | 32'(kp);
+    return ((32'(ei) & 31) << 24) | (32'(ki) << 16) | ((32'(ep) & 31) << 8) | 32'(kp);
+  endfunction
+
+  // M·k·2^-e rounded down and limited to a signed width, in reals so that it
+  // does not share the shift and saturation code of the model
+  function automatic longint gain_term(longint phase_sum, int k, logic [4:0] e, int bits);
+    real exponent = e[4] ? real'(int'(e) - 32) : real'(int'(e));
+    real value = $floor(real'(phase_sum) * real'(k) * $pow(2.0, -exponent));
+    real limit = $pow(2.0, bits - 1);
+    if (value > limit - 1.0) value = limit - 1.0;
+    if (value < -limit) value = -limit;
+    return longint'(value);
   endfunction
 
   localparam logic [31:0] AcqGains = loop_gains(255, 0, 255, 0);
@@ -2669,6 +2794,33 @@ module tb_model;
     drive_medium(int'(500 * period / 8.0), 1, 0);
     saturated = check_gain_path("gain limits", 'hFF, 0);
     check(saturated > 0, "gain limits: no decision-directed update reached the limit");
+
+    // EG of 16 is a right shift, unlike a loop exponent
+    start_medium();
+    medium_gain = 4.0;
+    tracks.push_back(track);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h030, 32'h0000_10FF);
+    model.reg_write('h004, 32'h0000_0480);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(500 * period / 8.0), 1, 0);
+    void'(check_gain_path("gain exponent 16", 'hFF, 16));
+
+    // ET of 20 on silence: 0xFFFFFF·255 >>> 20 = 4079 per window
+    start_medium();
+    setup_loop(0, 0, 3, 0, 0, 0);
+    model.reg_write('h118, 32'hFF_FFFF);
+    model.reg_write('h030, 32'h14FF_0000);
+    model.reg_write('h004, 32'h0000_0480);
+    model.reg_write('h104, 32'h3010);
+    drive_medium(start, 0, 0);
+    drive_medium(40, 1, 0);
+    check(model.word_log[start+14].gain == 'h1FEF && model.word_log[start+16].gain == 'h2FDE,
+          $sformatf(
+          "gain exponent 20: tone updates give 0x%h and 0x%h",
+          model.word_log[start+14].gain,
+          model.word_log[start+16].gain
+          ));
   endtask
 
   // ===========================================================================
@@ -2679,11 +2831,10 @@ module tb_model;
   function automatic longint loop_term(longint x, logic [31:0] acq, logic [31:0] trk, bit integral);
     nrc_word_obs_t        entry = model.word_log[x];
     logic          [31:0] gains = (entry.state == StateAcquire) ? acq : trk;
-    longint               k = integral ? gains[23:16] : gains[7:0];
-    int                   e = integral ? gains[28:24] : gains[12:8];
     if (!entry.read_gate || entry.servo_gate) return 0;
     if (entry.state != StateAcquire && entry.state != StateTrack) return 0;
-    return (longint'(entry.phase_sum) * k) >>> e;
+    if (integral) return gain_term(entry.phase_sum, gains[23:16], gains[28:24], 32);
+    return gain_term(entry.phase_sum, gains[7:0], gains[12:8], 26);
   endfunction
 
   // Sector A starts in zone 0 and zone 1 is selected halfway through it.
@@ -2795,6 +2946,159 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Loop gains at the exponent limits
+  // ===========================================================================
+  typedef struct {
+    longint phase_sum;
+    int     k;
+    int     e;
+    longint prop;
+    longint integ;
+  } loop_case_t;
+
+  // Worked by hand: 3·255·2^16 = 50135040 is past 2^25, 129·255·2^16 =
+  // 2155806720 is past 2^31, and the right shifts round toward minus infinity.
+  task automatic check_loop_terms();
+    loop_case_t cases[$] = '{
+        '{3, 255, -16, 33554431, 50135040},
+        '{-3, 255, -16, -33554432, -50135040},
+        '{2, 255, -16, 33423360, 33423360},
+        '{128, 255, -16, 33554431, 2139095040},
+        '{129, 255, -16, 33554431, 2147483647},
+        '{-129, 255, -16, -33554432, -64'sd2147483648},
+        '{-2048, 255, -16, -33554432, -64'sd2147483648},
+        '{5, 7, -1, 70, 70},
+        '{1, 192, -3, 1536, 1536},
+        '{-77, 200, 3, -1925, -1925},
+        '{-1000, 1, 15, -1, -1},
+        '{1000, 1, 15, 0, 0},
+        '{-32768, 255, 15, -255, -255},
+        '{2047, 255, 0, 521985, 521985},
+        '{0, 255, -16, 0, 0}
+    };
+    foreach (cases[i]) begin
+      logic   [31:0] gains = loop_gains(cases[i].k, cases[i].e, cases[i].k, cases[i].e);
+      longint        prop = nrc_model::loop_prop(cases[i].phase_sum, gains);
+      longint        integ = nrc_model::loop_integ(cases[i].phase_sum, gains);
+      check(prop == cases[i].prop && integ == cases[i].integ, $sformatf(
+            "loop terms: M %0d, k %0d, e %0d give %0d and %0d, expected %0d and %0d",
+            cases[i].phase_sum,
+            cases[i].k,
+            cases[i].e,
+            prop,
+            integ,
+            cases[i].prop,
+            cases[i].integ
+            ));
+    end
+  endtask
+
+  // One sector in zone 0, then F and the step of every slot after the load
+  // rebuilt from the logged sums. Returns how many slots had a saturated
+  // proportional term, a saturated integral term, F at a limit, and a
+  // nonzero term below one LSB in magnitude.
+  task automatic run_loop_limits(string label, real strength, logic [31:0] acq, logic [31:0] trk,
+                                 output int prop_limited, output int integ_limited,
+                                 output int freq_limited, output int small_terms);
+    real       period = zone_period(0) * 1.001;
+    int        start = 30;
+    longint    base = nrc_model::zone_step_reset(0);
+    rc_track   track;
+    nrc_load_t loads                                [$];
+    int        wrong = 0;
+    longint    first_wrong = -1;
+    int        checked = 0;
+
+    prop_limited  = 0;
+    integ_limited = 0;
+    freq_limited  = 0;
+    small_terms   = 0;
+
+    start_medium();
+    medium_gain = strength;
+    setup_loop(0, 0, 3, hit_threshold(16), acq, trk);
+    model.reg_write('h034, 0);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(3000, 1);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(2900 * period / 8.0), 1, 0);
+    drive_medium(20, 0, 0);
+
+    loads = model.loads;
+    check(loads.size() == 1, $sformatf("%s: %0d loads", label, loads.size()));
+    if (loads.size() != 1) return;
+
+    for (longint t = loads[0].slot + 1; t < model.word_log.size(); t++) begin
+      nrc_word_obs_t entry = model.word_log[t];
+      longint        previous = model.word_log[t-1].freq;
+      longint        integral = loop_term(t - 8, acq, trk, 1);
+      longint        prop = loop_term(t - 9, acq, trk, 0);
+      longint        freq = previous + integral;
+      longint        step = base + (previous >>> 8);
+
+      if (freq > 32'sh7FFF_FFFF) freq = 32'sh7FFF_FFFF;
+      if (freq < -longint'(32'sh7FFF_FFFF) - 1) freq = -longint'(32'sh7FFF_FFFF) - 1;
+      if (entry.read_gate && !entry.servo_gate) step += prop;
+      if (step < StepMin) step = StepMin;
+      if (step > StepMax) step = StepMax;
+
+      if (prop == 33554431 || prop == -33554432) prop_limited++;
+      if (integral == 32'sh7FFF_FFFF || integral == -longint'(32'sh7FFF_FFFF) - 1) integ_limited++;
+      if (entry.freq == 32'sh7FFF_FFFF || entry.freq == 32'sh8000_0000) freq_limited++;
+      if (integral == -1 || prop == -1) small_terms++;
+
+      if (longint'(entry.freq) != freq || longint'(entry.step) != step) begin
+        wrong++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+      checked++;
+    end
+    check(wrong == 0 && checked > 600, $sformatf(
+          "%s: %0d of %0d slots with F or the step off the rebuilt loop, first %0d",
+          label,
+          wrong,
+          checked,
+          first_wrong
+          ));
+  endtask
+
+  task automatic check_loop_limits();
+    int prop_limited;
+    int integ_limited;
+    int freq_limited;
+    int small_terms;
+
+    check_loop_terms();
+
+    // largest gains on a clipped signal, so every term and F saturate
+    run_loop_limits("loop limits high", 4.0, loop_gains(255, -16, 255, -16), loop_gains(
+                    255, -16, 255, -16), prop_limited, integ_limited, freq_limited, small_terms);
+    $display(
+        "[tb_model] loop limits high: %0d, %0d and %0d slots at the term, integral and F limits",
+        prop_limited, integ_limited, freq_limited);
+    check(prop_limited > 0 && integ_limited > 0 && freq_limited > 0, $sformatf(
+          "loop limits high: %0d, %0d and %0d slots at the limits",
+          prop_limited,
+          integ_limited,
+          freq_limited
+          ));
+
+    // smallest nonzero gains, so only negative sums leave a term
+    run_loop_limits("loop limits low", 1.0, loop_gains(1, 15, 1, 15), loop_gains(1, 15, 1, 15),
+                    prop_limited, integ_limited, freq_limited, small_terms);
+    $display("[tb_model] loop limits low: %0d slots with a term of -1", small_terms);
+    check(small_terms > 0 && prop_limited == 0 && integ_limited == 0, $sformatf(
+          "loop limits low: %0d terms of -1, %0d and %0d saturated",
+          small_terms,
+          prop_limited,
+          integ_limited
+          ));
+  endtask
+
+  // ===========================================================================
   // Zone fields written during an attempt
   // ===========================================================================
   // Preset mode in zone 2 with DELAY 4. STEP is written above the clamp one
@@ -2802,8 +3106,8 @@ module tb_model;
   // first attempt loads the old step and the second one 0x900000.
   task automatic check_latched_step();
     localparam int unsigned Preset = 'h4000;
-    int unsigned            expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
-    longint                 slot;
+    int unsigned expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
+    longint      slot;
 
     start_medium();
     model.reg_write('h004, 32'h0000_0412);
@@ -2820,11 +3124,24 @@ module tb_model;
       check(model.word_log[slot-1].state == StateIdle && model.word_log[slot].state == StatePreset,
             $sformatf("latched step: attempt %0d does not start in slot %0d", a, slot));
       check(model.word_log[slot].step == expected[a] && model.word_log[slot].phase == phase,
-            $sformatf("latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h", a,
-                      model.word_log[slot].step, model.word_log[slot].phase, expected[a], phase));
+            $sformatf(
+            "latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h",
+            a,
+            model.word_log[slot].step,
+            model.word_log[slot].phase,
+            expected[a],
+            phase
+            ));
       check(model.reg_read('h084) == expected[a] && model.reg_read('h098) == phase, $sformatf(
-            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h", a,
-            model.reg_read('h084), model.reg_read('h098)));
+            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h",
+            a,
+            model.reg_read(
+                'h084
+            ),
+            model.reg_read(
+                'h098
+            )
+            ));
       drive_medium(20, 0, 0);
     end
   endtask
@@ -2859,7 +3176,7 @@ module tb_model;
     start_medium();
     setup_loop(0, 0, 3, thresh, acq[0], trk[0], 4);
     model.reg_write('h020, 600);
-    tone = model.reg_read('h108);
+    tone  = model.reg_read('h108);
 
     // sector A, fields rewritten in its Search
     track = new(8.0 * (driven + 40) - 4.4 * period, period);
@@ -2902,13 +3219,21 @@ module tb_model;
       packet_bits(p, bits, bad, cause);
       foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
       check(!bad && bits.size() == 600 && wrong == 0, $sformatf(
-            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d", p, bits.size(), wrong,
-            cause));
+            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d",
+            p,
+            bits.size(),
+            wrong,
+            cause
+            ));
     end
     check_timeout_packet(1, "latched search");
     check(model.word_log[slot_c].state == StateSearch && model.word_log[slot_c].freq == 0,
-          $sformatf("latched search: sector C in state %0d with F %0d in slot %0d",
-                    model.word_log[slot_c].state, model.word_log[slot_c].freq, slot_c));
+          $sformatf(
+          "latched search: sector C in state %0d with F %0d in slot %0d",
+          model.word_log[slot_c].state,
+          model.word_log[slot_c].freq,
+          slot_c
+          ));
 
     // F and the step from the sums, with the gains each slot's attempt
     // latched and B at the zone step
@@ -2918,8 +3243,7 @@ module tb_model;
       nrc_word_obs_t entry = model.word_log[t];
       longint        integral = loop_term(t - 8, acq[set_f], trk[set_f], 1);
       longint        step = longint'(step0) + (model.word_log[t-1].freq >>> 8);
-      if (entry.read_gate && !entry.servo_gate)
-        step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
+      if (entry.read_gate && !entry.servo_gate) step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
       if (step < StepMin) step = StepMin;
       if (step > StepMax) step = StepMax;
       if (t - 8 < slot_b && integral != loop_term(t - 8, acq[1], trk[1], 1)) terms_a++;
@@ -2936,10 +3260,14 @@ module tb_model;
     end
     check(wrong_freq == 0 && wrong_step == 0, $sformatf(
           "latched search: %0d slots with F and %0d with the step off the latched gains, first %0d",
-          wrong_freq, wrong_step, first_wrong));
-    check(terms_a > 20 && terms_c > 20, $sformatf(
-          "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a,
-          terms_c));
+          wrong_freq,
+          wrong_step,
+          first_wrong
+          ));
+    check(
+        terms_a > 20 && terms_c > 20, $sformatf(
+        "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a, terms_c
+        ));
   endtask
 
   // ===========================================================================
@@ -3306,6 +3634,7 @@ module tb_model;
       check_gain_loop();
       check_gain_limits();
       check_latched_zone();
+      check_loop_limits();
       check_latched_step();
       check_latched_search();
       check_preset_start();
