@@ -184,31 +184,32 @@ Preamble fit
 The fit keeps the sums of the older windows of a run ready before its last
 window arrives, so that the last window adds only its own products. A read
 gate that rises up to 8 bits before the preamble starts the first window of
-the search 8 samples after the gate, so in zones of more than 1.25 samples
-per bit that window can hold the start of the preamble. Its angle then lies
-0.015 to 0.05 cycle above the line through the later windows, while its
-magnitude stays within about 15 % of theirs unless four or more of its
-samples precede the preamble. With ten windows in zone 0 such a window
-moves the measured frequency by up to 0.07 %. The fit therefore leaves it
-out by the magnitude and angle tests of the specification.
+the search 8 samples after the gate, so that window can hold the start of
+the preamble, in zone 0 with up to 8 samples of silence and in zone 15 at
+its first sample. Its angle then lies 0.01 to 0.05 cycle above the line
+through the later windows, while its magnitude stays within about 15 % of
+theirs unless four or more of its samples precede the preamble. With ten
+windows in zone 0 such a window moves the measured frequency by up to
+0.07 %. The fit therefore leaves it out by the magnitude and angle tests of
+the specification.
 
-Both tests are accumulated from window 0 of the search, with their limits
-subtracted at the start, and their signs are read in the cycle after window
-``W - 2``. The weights and centre distance of ``W - 1`` windows are then
-registered before the last window arrives two cycles later. The sums of the
-older windows are the same for both fits, because ``d_0 = 0`` and ``psi_0``
-stays the origin, so the load keeps slot ``E + 12``, its position in the
-preamble and the 64-word latency.
+The three sums of the tests are accumulated from window 0 of the search,
+with their limits subtracted at the start, and their signs are read in the
+cycle after window ``W - 2``. The weights and centre distance of ``W - 1``
+windows are then registered before the last window arrives two cycles
+later. The sums of the older windows are the same for both fits, because
+``d_0 = 0`` and ``psi_0`` stays the origin, so the load keeps slot ``E +
+12``, its position in the preamble and the 64-word latency.
 
-The angle test also drops a clean window whose angle noise puts it above
-the line, and this costs accuracy at low SNR. The results of ``acq_stats
+The angle test also drops some clean windows that noise lifts above the
+line, which costs a little accuracy at low SNR. The results of ``acq_stats
 +seed=1 +acq_count=1000 +acq_zone=z`` before and after the two tests, with
 the loop gains and zone settings of the starting point, are listed in the
 following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 10 20 20 20 20
+   :widths: 10 10 16 16 24 24
 
    * - Zone
      - SNR (dB)
@@ -221,7 +222,7 @@ following table.
      - 5
      - 3
      - 0.040, 0.160
-     - 0.036, 0.130
+     - 0.037, 0.130
    * - 7
      - 26
      - 0
@@ -233,38 +234,42 @@ following table.
      - 0
      - 0
      - 0.031, 0.119
-     - 0.031, 0.119
+     - 0.032, 0.119
    * - 0
      - 20
      - 326
-     - 342
+     - 337
      - 0.073, 0.254
-     - 0.076, 0.335
+     - 0.075, 0.254
    * - 7
      - 20
      - 138
-     - 162
+     - 146
      - 0.069, 0.224
-     - 0.074, 0.255
+     - 0.071, 0.241
    * - 15
      - 20
      - 69
-     - 69
+     - 71
      - 0.056, 0.187
-     - 0.056, 0.187
+     - 0.057, 0.219
 
-Zone 15 keeps every window, so its figures do not change. The worst
-frequency error left by a load at 20 dB is 0.335 % (zone 0), and the
-timing loop must pull in that much for every load to hold lock there.
+Every failure left at 26 dB is a load with 0.115 to 0.131 % of frequency
+error, beyond the 0.10 % that the largest gain codes pull in. One of them
+keeps a tilted window that is stronger than the mean, one keeps a window
+just below the angle limit, and one drops a clean window whose later
+windows carried the noise. The worst frequency error of a load at 20 dB is
+0.254 % (zone 0), and the timing loop must pull in that much for every load
+to hold lock there. With ``make accept-uc1`` the failed sectors fall from 8
+to 3 (seed 1) and from 6 to 1 (seed 2).
 
 Acquisition failures at 20 dB
 -----------------------------
 
 The failed attempts of ``acq_stats +seed=1 +acq_count=256`` at 20 dB in
 zone 0 are classified in the following table, before and after the two
-tests.
-An attempt is put down to the first cause that applies, and the last column
-counts those whose first window held the start of the preamble.
+tests. An attempt is put down to the first cause that applies, and the last
+column counts those whose first window held the start of the preamble.
 
 .. list-table::
    :header-rows: 1
@@ -288,11 +293,11 @@ counts those whose first window held the start of the preamble.
    * - Slip after a load that left 0.10 % or more of frequency error, the
        pull-in of the largest gain codes in zone 0
      - 37
-     - 37
+     - 36
      - 9
    * - Slip after a load within 0.10 %, with phase noise in Acquire
      - 14
-     - 14
+     - 15
      - 1
    * - Bit errors without a slip, from a phase error above 0.08 bit
      - 14
@@ -301,11 +306,11 @@ counts those whose first window held the start of the preamble.
    * - Mark missed or taken late by bit errors at a phase error below 0.08
        bit
      - 14
-     - 10
+     - 12
      - 2
    * - Total
      - 90
-     - 83
+     - 85
      - 15
 
 No failure came from the image, from a wrap of the CORDIC angle (the angles
