@@ -318,7 +318,11 @@ of every fit lay within 0.3 cycle of the first) or from the fit arithmetic,
 because a floating-point fit of the same window angles gives every load's
 frequency within 0.0024 %. The frequency error of the load is set by the
 angle noise of ten 16-sample windows at 20 dB (0.074 % rms), and the missed
-windows by PRE_THRESH at 0.8 of the preamble magnitude.
+windows by PRE_THRESH at 0.8 of the preamble magnitude. With PRE_THRESH at
+0.7 of that magnitude (``+thresh_fraction=0.7``) every attempt of the same
+run loads before the mark, and 79 of 256 fail, all after their load. A
+lower threshold lets more partial first windows into a run, and the
+first-window tests leave most of them out of the fit.
 
 Framer
 ------
