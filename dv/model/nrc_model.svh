@@ -1078,8 +1078,7 @@ class nrc_model;
     first = first_history[first_history.size()-count];
     event_item.word = load_word;
     event_item.windows = count;
-    event_item.skip = nrc_ref_acq::first_left_out(psi, magnitude, windows_done == count,
-                                                   acq_attempt.zone_step);
+    event_item.skip = nrc_ref_acq::first_left_out(psi, magnitude, windows_done == count);
     event_item.magnitude = magnitude_last;
     nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.skip, event_item.sigma,
                      event_item.psi);

@@ -127,30 +127,25 @@ class nrc_ref_acq;
     return (2 * 65536 + w) / (2 * w);
   endfunction
 
-  // Window 0 is left out when it opened its search in a zone of 1.25 samples
-  // per bit or more, and either its magnitude is below 7/8 of the mean of
-  // windows 1 to W-2 or its angle lies more than 1/64 cycle above their
-  // least-squares line. The last window enters neither test.
-  static function int first_left_out(int psi[$], longint magnitude[$], bit first_of_search,
-                                     int unsigned zone_step);
+  // Window 0 is left out when it opened its search and either its magnitude
+  // is below 7/8 of the mean of windows 1 to W-2, or it is below that mean
+  // and its angle lies more than 1/64 cycle above their least-squares line.
+  // The last window enters neither test.
+  static function int first_left_out(int psi[$], longint magnitude[$], bit first_of_search);
     int     w = psi.size();
     longint rest = 0;
     longint height = 0;
-    if (!first_of_search || zone_step < 'h50_0000) return 0;
+    if (!first_of_search || w < 3) return 0;
+    for (int m = 1; m <= w - 2; m++) rest += magnitude[m];
 
     // magnitude test
-    if (w >= 3) begin
-      for (int m = 1; m <= w - 2; m++) rest += magnitude[m];
-      if (8 * (w - 2) * magnitude[0] < 7 * rest) return 1;
-    end
+    if (8 * (w - 2) * magnitude[0] < 7 * rest) return 1;
 
     // angle test
-    if (w >= 4) begin
-      for (int m = 1; m <= w - 2; m++)
-        height += (3 * m - 2 * w + 3) * nrc_sext(psi[m] - psi[0], AngleBits);
-      if (height > 512 * (w - 2) * (w - 3)) return 1;
-    end
-    return 0;
+    if (w < 4 || (w - 2) * magnitude[0] >= rest) return 0;
+    for (int m = 1; m <= w - 2; m++)
+      height += (3 * m - 2 * w + 3) * nrc_sext(psi[m] - psi[0], AngleBits);
+    return (height > 512 * (w - 2) * (w - 3)) ? 1 : 0;
   endfunction
 
   // psi[0] belongs to the window that starts at sample first_sample and stays

@@ -1586,16 +1586,11 @@ module tb_model;
   endtask
 
   typedef struct {
-    int          psi[$];
-    longint      magnitude[$];
-    bit          first_of_search;
-    int unsigned zone_step;
-    int          expected;
+    int     psi[$];
+    longint magnitude[$];
+    bit     first_of_search;
+    int     expected;
   } skip_case_t;
-
-  localparam int unsigned Fast = 'h80_0000;
-  localparam int unsigned Edge = 'h50_0000;
-  localparam int unsigned Slow = 'h4F_FFFF;
 
   // Expected values below were worked out by hand from the fit formulas.
   task automatic check_fit();
@@ -1647,40 +1642,39 @@ module tb_model;
     check(sigma == 512 && psi_load == 3776, $sformatf(
           "four of five windows across zero: sigma %0d, psi %0d", sigma, psi_load));
 
-    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3), both
-    // only for a first window of a search at a step of 0x500000 or more
+    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3) with
+    // (W-2)·mag_0 < R, both only for a first window of a search
     begin
       skip_case_t skips[$] = '{
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Fast, 1},
-          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, Fast, 1},
-          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, Fast, 0},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Edge, 1},
-          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, Slow, 0},
-          '{'{0, 0, 0}, '{99, 114, 0}, 1, Fast, 1},
-          '{'{0, 0, 0}, '{100, 114, 0}, 1, Fast, 0},
-          '{'{0, 0, 0}, '{0, 0, 0}, 1, Fast, 0},
-          '{'{0, 0}, '{0, 1000}, 1, Fast, 0},
-          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 1},
-          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, Fast, 0},
-          '{'{1000, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 0},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
-          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{100, 100, 100, 100, 100}, 1, Fast, 1},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 1, Slow, 0},
-          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 100, 100, 100}, 0, Fast, 0},
-          '{'{5000, 0, 0}, '{100, 100, 100}, 1, Fast, 0}
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, 0},
+          '{'{0, 0, 0}, '{99, 114, 0}, 1, 1},
+          '{'{0, 0, 0}, '{100, 114, 0}, 1, 0},
+          '{'{0, 0, 0}, '{0, 0, 0}, 1, 0},
+          '{'{0, 0}, '{0, 1000}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 1},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 0, 0},
+          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 0},
+          '{'{1000, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 101, 99, 0}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 101, 99, 50}, 1, 0},
+          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{5000, 0, 0}, '{99, 100, 100}, 1, 0}
       };
       foreach (skips[i]) begin
         int left_out = nrc_ref_acq::first_left_out(
-            skips[i].psi, skips[i].magnitude, skips[i].first_of_search, skips[i].zone_step
+            skips[i].psi, skips[i].magnitude, skips[i].first_of_search
         );
         check(left_out == skips[i].expected, $sformatf(
-              "window 0 of angles %p, magnitudes %p, first %0d, step 0x%h: left out %0d",
+              "window 0 of angles %p, magnitudes %p, first %0d: left out %0d",
               skips[i].psi,
               skips[i].magnitude,
               skips[i].first_of_search,
-              skips[i].zone_step,
               left_out
               ));
       end
@@ -2031,9 +2025,7 @@ module tb_model;
     check_preamble_load(0, 0, 4, 0.003, 0.30, 128, 0, 8, 1);
     check_preamble_load(9, 0, 3, -0.002, 0.60, 128, 0, 6, 1);
     check_preamble_load(7, 1, 4, 0.002, 0.40, 256, 3, 12, 1);
-
-    // below 1.25 samples per bit every window is kept
-    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 2, 0);
+    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 6, 1);
 
     // a preamble at exactly half a bit loads P = S/2
     begin
