@@ -796,6 +796,14 @@ keeps ``B``, ``F`` and ``A``, and its load decides between the held and the
 measured frequency (section `Load`_). Every resume after a wedge keeps
 ``B``, ``F`` and ``A`` and loads the phase only.
 
+A start takes the flag as it stands after the capture edge of its start
+word. A restart (section `Restarts`_) follows the same rule. The packet of
+the attempt that the read gate cut short is bad, so it clears the flag when
+it completes, and a restart that comes before then sees the flag that the
+packets before the cut attempt left. A change of ``CTRL.ZONE`` always
+reaches the start that follows it, because the start is held for two words
+after the change.
+
 Loss of lock
 ------------
 
@@ -823,9 +831,11 @@ Split sectors
 With ``SPLIT_BITS`` > 0 the framer holds the packet open after that many data
 bits. The servo gate must rise after those bits and 16 pad bits, or the
 packet ends with SERVO_EARLY. When the servo gate falls with the read gate
-still high, the machine resumes with Search and a phase-only load, and the
-second mark is searched in ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where
-``B'`` is the index of the first bit of the resume word. The resume uses the
+still high, the machine resumes with Search and a phase-only load on the
+resume word, the first word with the servo gate low that is at least eight
+words after the attempt's start word. The second mark is searched in
+``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where ``B'`` is the index of the
+first bit of the resume word. The resume uses the
 zone's RES_COUNT windows, and the second mark is considered only from the
 found index of the resume on. The remaining ``SECTOR_BITS - SPLIT_BITS``
 data bits follow the second mark and continue the same packet. The resync
@@ -940,33 +950,43 @@ Sequencer
 Attempts
 --------
 
-An attempt starts on word *w* when the sideband of word *w* has the read gate
-high and the servo gate low, the read gate has been seen low since the
-previous attempt started (or since reset), and the event queue has room. Its
-start index ``B`` is the bit index of the first bit produced by word *w*.
-``SECTOR_BITS``, ``SPLIT_BITS`` and the sync settings are latched at the
-start, so a register write during an attempt applies to the next attempt.
-Every field of the zone selected at the start (ZONE_STEPz, ZONE_CFGz,
-ZONE_TONEz, ZONE_ACQz, ZONE_TRKz, ZONE_THRESHz and ZONE_TARGETz) is latched
-in the same way and used for the whole attempt, including its resume after a
-wedge. The fields are taken as they stand after the capture edge of the
-start word, so a write applied at that edge is used by the attempt. The VGA field that ``A`` follows while AGC is disabled is the
-exception (section `Gain loop`_).
-The zone and PHASE_PRESET must be stable for two words before the read gate
-rises, because the start is held one word after a change to either.
+An attempt starts on word *w* when all of the following hold:
+
+* the sideband of word *w* has the read gate high and the servo gate low,
+* the read gate has been seen low since the previous attempt started (or
+  since reset),
+* *w* is at least eight words after the previous start or resume word,
+* neither CTRL.ZONE, the ZONE_STEP field of the selected zone nor
+  PHASE_PRESET changed at the capture edge of word *w* or of word *w* - 1,
+* the event queue has room.
+
+A read-gate rise that does not meet these conditions is held, and the
+attempt starts on the first later word that meets them, with the read gate
+still high. Its start index ``B`` is the bit index of the first bit
+produced by the start word. ``SECTOR_BITS``, ``SPLIT_BITS`` and the sync
+settings are latched at the start. Every field of the zone selected at the
+start (ZONE_STEPz, ZONE_CFGz, ZONE_TONEz, ZONE_ACQz, ZONE_TRKz, ZONE_THRESHz
+and ZONE_TARGETz) is latched in the same way and used for the whole
+attempt, including its resume after a wedge. All of them are taken as they
+stand after the capture edge of the start word, so a write applied at that
+edge is used by the attempt. The two-word hold after a change of the zone,
+its step or PHASE_PRESET gives the preset phase time to be formed from the
+new values.
 
 The attempt ends at its gate event, the first later word whose sideband has
 the read gate low or the servo gate high, except for the wedge of a split
 sector (section `Split sectors`_). When both happen on one word the end
 counts as a read-gate fall. Its end index ``F`` is the bit index of the first
-bit produced by that word. The events of an attempt (start, preamble found,
-suspend, resume, a second preamble found, loss of lock and end) are passed
-to the framer through an in-order queue of 16 events, and the framer judges
-them by bit index when those bits reach it. A start waits until seven
-entries are free, room for every event one attempt can push. In preset mode
-the found index of an attempt is its start index ``B``, and that of a resume
-is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the loop unchanged,
-and loads ``A`` as section `Starts and the held frequency`_ states.
+bit produced by that word. Attempts never overlap, because the next start
+comes after the gate event. The events of an attempt (start, preamble
+found, suspend, resume, a second preamble found, loss of lock and end) are
+passed to the framer through an in-order queue of 16 events, and the framer
+judges them by bit index when those bits reach it. The queue has room when
+seven entries are free, room for every event one attempt can push. In
+preset mode the found index of an attempt is its start index ``B``, and that
+of a resume is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the
+loop unchanged, and loads ``A`` as section `Starts and the held frequency`_
+states.
 
 Events that meet are resolved as follows. A gate event in the slot of a
 load or a timeout ends the attempt, and the load or timeout is dropped. A
@@ -974,6 +994,50 @@ load or a timeout whose slot comes after its attempt was suspended by a
 wedge or ended is dropped. When the gate event in that slot is the wedge of
 a split sector, the attempt is suspended and the load or timeout is
 dropped. LOAD_HELD changes only at a preamble load.
+
+Restarts
+~~~~~~~~
+
+A read gate that falls and rises again while the previous attempt's search
+is still in the pipeline gives two separate attempts. Every search
+(of a start or of a resume) forms its windows only from the words of its
+own attempt, from the word after its start or resume word up to the word
+before the gate event. The hits, the run of ``W`` windows, the find and the
+timeout of a window count only toward the search that formed it, however
+many attempts start before its result, and they are judged with that
+attempt's own PRE_THRESH and WIN_COUNT or RES_COUNT. A find
+or timeout of the previous attempt is applied in its load slot ``w_e + 12``
+when that attempt's gate event lies in a later slot, that is when the gate
+event comes after the load word ``w_L``, and is dropped otherwise. It never
+reaches the new attempt, whose search begins with its own first window. A
+load that is applied sets ``P``, ``B`` and ``F`` before the new attempt's
+start slot, so a start that keeps the held frequency keeps the values of
+that load. A tone update of ``A`` from a window of the previous search uses
+that search's TONE_TARGET.
+
+The outcome of a zone or register write depends on where it is applied, as
+given in the following table. The loop gains follow the slot rule of
+section `Loop filter and NCO step`_ throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Write applied
+     - Effect
+   * - At or before the capture edge of the start word
+     - Used by the attempt. A change of CTRL.ZONE, of the selected
+       ZONE_STEP or of PHASE_PRESET holds the start for two words
+   * - After the start word, during the attempt, its wedge or its resume
+     - Used from the next start on. A change of CTRL.ZONE clears the
+       frequency-valid flag at once, and the VGA code follows CTRL.ZONE
+       while AGC is disabled
+   * - After the gate event, while windows, a load or bits of the ended
+       attempt are still in the pipeline
+     - Not used by the ended attempt. Used by the next start when applied
+       at or before its start word's capture edge
+   * - DELAY of a zone
+     - As section `Delay line`_ states
 
 Sync mark
 ---------
@@ -1011,7 +1075,9 @@ SERVO_EARLY when the end was a servo-gate rise.
    ``F < D + SECTOR_BITS + 16``. Its last beat carries the final data lanes.
    A packet with no data bit is one beat with TKEEP 0x00.
 
-The framer may hold the last beat until the gate events have told it whether
+The attempts of a restart give one packet each, in start order, and the
+packet of the attempt that was cut short follows these rules with its own
+``F``. The framer may hold the last beat until the gate events have told it whether
 the packet is bad, which takes far less than the latency budget because the
 front of the pipeline runs about 40 words ahead of the framer.
 
