@@ -958,6 +958,8 @@ An attempt starts on word *w* when all of the following hold:
 * *w* is at least eight words after the previous start or resume word,
 * neither CTRL.ZONE, the ZONE_STEP field of the selected zone nor
   PHASE_PRESET changed at the capture edge of word *w* or of word *w* - 1,
+* fewer than seven attempts are counted as recently ended (section
+  `Attempts in flight`_),
 * the event queue has room.
 
 A read-gate rise that does not meet these conditions is held, and the
@@ -1038,6 +1040,24 @@ section `Loop filter and NCO step`_ throughout.
        at or before its start word's capture edge
    * - DELAY of a zone
      - As section `Delay line`_ states
+
+Attempts in flight
+~~~~~~~~~~~~~~~~~~
+
+An attempt is in flight from its start word until its packet has been handed
+to the output buffer, which happens within 128 words of its end word. For a
+preamble timeout the end word is the word in slot ``w_e + 12``. An attempt
+whose end word is *f* is counted as recently ended on words *f* + 1 to
+*f* + 128. At most seven attempts are counted at a start, so no more than
+eight attempts are ever in flight, and the framer keeps a record for each
+of them.
+
+A start that finds seven attempts counted is held until the oldest of them
+leaves the count, and then starts as section `Attempts`_ states. No start
+is held when consecutive starts are at least 22 words apart, because at
+most six earlier attempts can then have ended within the 128 words before
+a start. A held rise gives no packet of its own, and every attempt that
+starts still gives exactly one packet.
 
 Sync mark
 ---------
