@@ -956,8 +956,8 @@ An attempt starts on word *w* when all of the following hold:
 * the read gate has been seen low since the previous attempt started (or
   since reset),
 * *w* is at least eight words after the previous start or resume word,
-* neither CTRL.ZONE, the ZONE_STEP field of the selected zone nor
-  PHASE_PRESET changed at the capture edge of word *w* or of word *w* - 1,
+* neither CTRL.ZONE, PHASE_PRESET nor any field of the selected zone
+  changed at the capture edge of word *w* or of word *w* - 1,
 * fewer than seven attempts are counted as recently ended (section
   `Attempts in flight`_),
 * the event queue has room.
@@ -972,8 +972,8 @@ and ZONE_TARGETz) is latched in the same way and used for the whole
 attempt, including its resume after a wedge. All of them are taken as they
 stand after the capture edge of the start word, so a write applied at that
 edge is used by the attempt. The two-word hold after a change of the zone,
-its step or PHASE_PRESET gives the preset phase time to be formed from the
-new values.
+its fields or PHASE_PRESET gives the preset phase and the correlator
+settings time to be formed from the new values.
 
 The attempt ends at its gate event, the first later word whose sideband has
 the read gate low or the servo gate high, except for the wedge of a split
@@ -1028,8 +1028,8 @@ section `Loop filter and NCO step`_ throughout.
    * - Write applied
      - Effect
    * - At or before the capture edge of the start word
-     - Used by the attempt. A change of CTRL.ZONE, of the selected
-       ZONE_STEP or of PHASE_PRESET holds the start for two words
+     - Used by the attempt. A change of CTRL.ZONE, of PHASE_PRESET or of
+       a field of the selected zone holds the start for two words
    * - After the start word, during the attempt, its wedge or its resume
      - Used from the next start on. A change of CTRL.ZONE clears the
        frequency-valid flag at once, and the VGA code follows CTRL.ZONE
@@ -1045,19 +1045,19 @@ Attempts in flight
 ~~~~~~~~~~~~~~~~~~
 
 An attempt is in flight from its start word until its packet has been handed
-to the output buffer, which happens within 128 words of its end word. For a
-preamble timeout the end word is the word in slot ``w_e + 12``. An attempt
-whose end word is *f* is counted as recently ended on words *f* + 1 to
-*f* + 128. At most seven attempts are counted at a start, so no more than
-eight attempts are ever in flight, and the framer keeps a record for each
-of them.
+to the output buffer, which happens within 128 words of its end. Let *f* be
+the first word after the start word whose sideband has the read gate low,
+which is the end word or comes after it. The attempt is counted as recently
+ended on words *f* + 1 to *f* + 128. At most seven attempts are counted at
+a start, so no more than eight attempts are ever in flight, and the framer
+keeps a record for each of them.
 
 A start that finds seven attempts counted is held until the oldest of them
 leaves the count, and then starts as section `Attempts`_ states. No start
 is held when consecutive starts are at least 22 words apart, because at
-most six earlier attempts can then have ended within the 128 words before
-a start. A held rise gives no packet of its own, and every attempt that
-starts still gives exactly one packet.
+most six earlier attempts can then have been counted at a start. A read
+gate that falls again while its start is held gives no attempt and no
+packet.
 
 Sync mark
 ---------
