@@ -958,7 +958,7 @@ An attempt starts on word *w* when all of the following hold:
 * *w* is at least eight words after the previous start or resume word,
 * neither CTRL.ZONE, PHASE_PRESET nor any field of the selected zone
   changed at the capture edge of word *w* or of word *w* - 1,
-* fewer than seven attempts are counted as recently ended (section
+* fewer than eight attempts are counted as recently ended (section
   `Attempts in flight`_),
 * the event queue has room.
 
@@ -1052,10 +1052,10 @@ ended on words *f* + 1 to *f* + 128. At most seven attempts are counted at
 a start, so no more than eight attempts are ever in flight, and the framer
 keeps a record for each of them.
 
-A start that finds seven attempts counted is held until the oldest of them
+A start that finds eight attempts counted is held until the oldest of them
 leaves the count, and then starts as section `Attempts`_ states. No start
-is held when consecutive starts are at least 22 words apart, because at
-most six earlier attempts can then have been counted at a start. A read
+is held when consecutive starts are at least 19 words apart, because at
+most seven earlier attempts can then be counted at a start. A read
 gate that falls again while its start is held gives no attempt and no
 packet.
 
