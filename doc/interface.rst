@@ -801,8 +801,8 @@ word. A restart (section `Restarts`_) follows the same rule. The packet of
 the attempt that the read gate cut short is bad, so it clears the flag when
 it completes, and a restart that comes before then sees the flag that the
 packets before the cut attempt left. A change of ``CTRL.ZONE`` always
-reaches the start that follows it, because the start is held for two words
-after the change.
+reaches the start that follows it, because the start is held for three
+words after the change.
 
 Loss of lock
 ------------
@@ -957,7 +957,7 @@ An attempt starts on word *w* when all of the following hold:
   since reset),
 * *w* is at least eight words after the previous start or resume word,
 * neither CTRL.ZONE, PHASE_PRESET nor any field of the selected zone
-  changed at the capture edge of word *w* or of word *w* - 1,
+  changed at the capture edge of word *w*, *w* - 1 or *w* - 2,
 * fewer than eight attempts are counted as recently ended (section
   `Attempts in flight`_),
 * the event queue has room.
@@ -971,7 +971,7 @@ start (ZONE_STEPz, ZONE_CFGz, ZONE_TONEz, ZONE_ACQz, ZONE_TRKz, ZONE_THRESHz
 and ZONE_TARGETz) is latched in the same way and used for the whole
 attempt, including its resume after a wedge. All of them are taken as they
 stand after the capture edge of the start word, so a write applied at that
-edge is used by the attempt. The two-word hold after a change of the zone,
+edge is used by the attempt. The three-word hold after a change of the zone,
 its fields or PHASE_PRESET gives the preset phase and the correlator
 settings time to be formed from the new values.
 
@@ -1029,7 +1029,7 @@ section `Loop filter and NCO step`_ throughout.
      - Effect
    * - At or before the capture edge of the start word
      - Used by the attempt. A change of CTRL.ZONE, of PHASE_PRESET or of
-       a field of the selected zone holds the start for two words
+       a field of the selected zone holds the start for three words
    * - After the start word, during the attempt, its wedge or its resume
      - Used from the next start on. A change of CTRL.ZONE clears the
        frequency-valid flag at once, and the VGA code follows CTRL.ZONE
