@@ -90,9 +90,7 @@ module nrc_acq_front
   logic [PresetWidth-1:0] phase_preset_q;
   logic [  StepWidth-1:0] load_phase_d;
   logic [  StepWidth-1:0] load_step_q;
-  logic [PresetWidth-1:0] load_preset_q;
   logic [  StepWidth-1:0] load_phase_q;
-  logic                   load_changed_q;
 
   // Clamp before the multiply so that the preset phase stays below the step
   assign load_phase_d = StepWidth'((ProductWidth'(phase_preset_q) * ProductWidth'(zone_step_q)) >>
@@ -103,16 +101,74 @@ module nrc_acq_front
       zone_step_q    <= StepMin;
       phase_preset_q <= '0;
       load_step_q    <= StepMin;
-      load_preset_q  <= '0;
       load_phase_q   <= '0;
-      load_changed_q <= 1'b0;
     end else begin
       zone_step_q    <= clamp_step(StepSumWidth'(cfg_i.zone_step));
       phase_preset_q <= cfg_i.phase_preset;
       load_step_q    <= zone_step_q;
-      load_preset_q  <= phase_preset_q;
       load_phase_q   <= load_phase_d;
-      load_changed_q <= (zone_step_q != load_step_q) || (phase_preset_q != load_preset_q);
+    end
+  end
+
+  // ===========================================================================
+  // Zone changes
+  // ===========================================================================
+  // The load step and preset phase reach their registers two cycles after a
+  // write, and the NCO needs the load step stable for the cycle before a
+  // start without delay. A start therefore waits out the word of a change
+  // and the two words after it.
+  localparam int unsigned HoldWords = 3;
+
+  typedef struct packed {
+    logic [ZoneWidth-1:0]     zone;
+    logic [PresetWidth-1:0]   phase_preset;
+    logic [StepWidth-1:0]     step;
+    logic [VgaWidth-1:0]      vga;
+    logic                     win32;
+    logic [WinCountWidth-1:0] win_count;
+    logic [WinCountWidth-1:0] res_count;
+    logic [DelayWidth-1:0]    delay;
+    logic [ToneWidth-1:0]     tone_inc;
+    loop_gain_t               acq_gain;
+    loop_gain_t               trk_gain;
+    logic [MagWidth-1:0]      pre_thresh;
+    logic [MagWidth-1:0]      tone_target;
+  } zone_fields_t;
+
+  zone_fields_t                 zone_fields;
+  zone_fields_t                 zone_fields_q;
+  logic                         fields_seen_q;
+  logic                         zone_change;
+  logic         [HoldWords-2:0] zone_change_q;
+  logic                         zone_hold;
+
+  assign zone_fields = '{
+          zone: cfg_i.zone,
+          phase_preset: cfg_i.phase_preset,
+          step: cfg_i.zone_step,
+          vga: cfg_i.zone_vga,
+          win32: cfg_i.zone_win32,
+          win_count: cfg_i.zone_win_count,
+          res_count: cfg_i.zone_res_count,
+          delay: cfg_i.zone_delay,
+          tone_inc: cfg_i.zone_tone_inc,
+          acq_gain: cfg_i.zone_acq_gain,
+          trk_gain: cfg_i.zone_trk_gain,
+          pre_thresh: cfg_i.zone_pre_thresh,
+          tone_target: cfg_i.zone_tone_target
+      };
+  assign zone_change = fields_seen_q && (zone_fields != zone_fields_q);
+  assign zone_hold = zone_change || (|zone_change_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_fields_q <= '0;
+      fields_seen_q <= 1'b0;
+      zone_change_q <= '0;
+    end else begin
+      zone_fields_q <= zone_fields;
+      fields_seen_q <= 1'b1;
+      zone_change_q <= {zone_change_q[HoldWords-3:0], zone_change};
     end
   end
 
@@ -156,6 +212,10 @@ module nrc_acq_front
   logic         [ WinCountWidth-1:0] win_count_prev_q;
   logic         [      MagWidth-1:0] pre_thresh_q;
   logic         [      MagWidth-1:0] tone_target_q;
+  logic         [      MagWidth-1:0] search_thresh_q;
+  logic         [      MagWidth-1:0] prev_thresh_q;
+  logic         [      MagWidth-1:0] search_target_q;
+  logic         [      MagWidth-1:0] prev_target_q;
   logic                              window_current;
   logic                              window_previous;
   logic                              window_live;
@@ -173,7 +233,7 @@ module nrc_acq_front
   assign window_live = window_current || window_previous;
   assign window_run = window_previous ? run_prev_q : run_q;
   assign window_need = window_previous ? win_count_prev_q : win_count_q;
-  assign hit = window_mag >= pre_thresh_q;
+  assign hit = window_previous ? (window_mag >= prev_thresh_q) : (window_mag >= search_thresh_q);
   assign detect      = window_live && hit && !detected_q[window_tag.epoch] &&
                        (window_run == RunWidth'(window_need - 1'b1));
 
@@ -197,14 +257,18 @@ module nrc_acq_front
   logic                             preset_q;
   logic                             split_used_q;
   logic                             win32_q;
+  logic                             search_win32_q;
+  logic                             prev_win32_q;
   logic         [    ToneWidth-1:0] tone_inc_q;
   logic         [WinCountWidth-1:0] res_count_q;
   attempt_t                         attempt_q_settings;
-  logic                             in_flight_q;
   logic                             read_low;
   logic                             servo_high;
   logic                             can_split;
+  logic                             spaced;
+  logic                             flight_full;
   logic                             start;
+  logic                             resume;
   logic                             fresh;
   logic                             search_entry;
   logic                             feed;
@@ -217,15 +281,15 @@ module nrc_acq_front
   assign can_split  = !split_used_q && (attempt_q_settings.split_bits != '0) &&
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
 
-  // A read-gate fall ends any attempt, so a start needs only the armed flag.
-  // The NCO registers the load step one cycle ahead, so a start waits one
-  // word when the load values have just changed.
-  assign start = armed_q && sb_i.read_gate && !servo_high && room_i && !load_changed_q;
+  // A read-gate fall ends any attempt, so a start needs only the armed flag
+  assign start = armed_q && sb_i.read_gate && !servo_high && room_i && spaced && !zone_hold &&
+                 !flight_full;
   assign fresh = cfg_i.preset_on_read || !freq_valid_q;
 
   always_comb begin
     state_d      = state_q;
     search_entry = 1'b0;
+    resume       = 1'b0;
 
     if (start) begin
       state_d      = cfg_i.preset_mode ? FrontRun : FrontSearch;
@@ -242,9 +306,10 @@ module nrc_acq_front
         FrontWedge: begin
           if (read_low) begin
             state_d = FrontIdle;
-          end else if (!servo_high) begin
+          end else if (!servo_high && spaced) begin
             state_d      = preset_q ? FrontRun : FrontSearch;
             search_entry = !preset_q;
+            resume       = 1'b1;
           end
         end
         FrontDone: begin
@@ -269,6 +334,85 @@ module nrc_acq_front
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Spacing of starts and resumes
+  // ---------------------------------------------------------------------------
+  // The fit keeps the settings of one previous search only, so a search
+  // begins at least EntrySpacing words after the one before it.
+  localparam int unsigned SpacingWidth = $clog2(EntrySpacing + 1);
+
+  logic [SpacingWidth-1:0] since_entry_q;
+
+  assign spaced = (since_entry_q == SpacingWidth'(EntrySpacing));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_entry_q <= SpacingWidth'(EntrySpacing);
+    end else if (start || resume) begin
+      since_entry_q <= SpacingWidth'(1);
+    end else if (!spaced) begin
+      since_entry_q <= since_entry_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Attempts in flight
+  // ---------------------------------------------------------------------------
+  // Each attempt leaves an entry at the first read-gate low after its start,
+  // and the entry counts for FlightWords words. A start needs fewer than
+  // FlightLimit entries, so the framer never runs out of records.
+  localparam int unsigned ClockWidth = $clog2(FlightWords) + 1;
+  localparam int unsigned FlightDepth = FlightLimit;
+  localparam int unsigned FlightPtrWidth = $clog2(FlightDepth);
+  localparam int unsigned FlightCountWidth = $clog2(FlightDepth + 1);
+
+  logic [      ClockWidth-1:0] word_clock_q;
+  logic [      ClockWidth-1:0] expiry_q       [FlightDepth];
+  logic [  FlightPtrWidth-1:0] flight_head_q;
+  logic [  FlightPtrWidth-1:0] flight_tail_q;
+  logic [FlightCountWidth-1:0] flight_count_q;
+  logic                        open_q;
+  logic                        flight_push;
+  logic                        flight_pop;
+
+  assign flight_push = open_q && read_low;
+  assign flight_pop  = (flight_count_q != '0) && (expiry_q[flight_head_q] == word_clock_q);
+  assign flight_full = (flight_count_q == FlightCountWidth'(FlightLimit)) && !flight_pop;
+
+  always_ff @(posedge clk_i) begin
+    if (flight_push) begin
+      expiry_q[flight_tail_q] <= word_clock_q + ClockWidth'(FlightWords + 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_clock_q   <= '0;
+      flight_head_q  <= '0;
+      flight_tail_q  <= '0;
+      flight_count_q <= '0;
+      open_q         <= 1'b0;
+    end else begin
+      word_clock_q <= word_clock_q + 1'b1;
+      flight_count_q <= flight_count_q + FlightCountWidth'(flight_push) -
+                        FlightCountWidth'(flight_pop);
+      if (flight_push) begin
+        flight_tail_q <= flight_tail_q + 1'b1;
+      end
+      if (flight_pop) begin
+        flight_head_q <= flight_head_q + 1'b1;
+      end
+      if (start) begin
+        open_q <= 1'b1;
+      end else if (read_low) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
   // Settings for the slot side, latched while its start is still in the line
   always_comb begin
     attempt_live              = '0;
@@ -288,21 +432,26 @@ module nrc_acq_front
       preset_q           <= 1'b0;
       split_used_q       <= 1'b0;
       win32_q            <= 1'b0;
+      search_win32_q     <= 1'b0;
+      prev_win32_q       <= 1'b0;
       tone_inc_q         <= '0;
       pre_thresh_q       <= '0;
       tone_target_q      <= '0;
+      search_thresh_q    <= '0;
+      prev_thresh_q      <= '0;
+      search_target_q    <= '0;
+      prev_target_q      <= '0;
       res_count_q        <= WinCountWidth'(2);
       win_count_q        <= WinCountWidth'(2);
       win_count_prev_q   <= WinCountWidth'(2);
       attempt_q_settings <= '0;
-      in_flight_q        <= 1'b0;
       epoch_q            <= '0;
       attempt_q          <= '0;
     end else begin
       state_q <= state_d;
       armed_q <= (armed_q || read_low) && !start;
 
-      // The correlator takes the window size and tone in the start cycle
+      // The correlator takes the tone in the start cycle
       if (armed_q || read_low) begin
         win32_q       <= cfg_i.zone_win32;
         tone_inc_q    <= cfg_i.zone_tone_inc;
@@ -316,32 +465,69 @@ module nrc_acq_front
         res_count_q        <= window_count(cfg_i.zone_res_count);
         attempt_q_settings <= attempt_live;
         attempt_q          <= attempt_q + 1'b1;
+        search_win32_q     <= win32_q;
+        search_thresh_q    <= pre_thresh_q;
+        search_target_q    <= tone_target_q;
       end
       if ((state_q != FrontWedge) && (state_d == FrontWedge)) begin
         split_used_q <= 1'b1;
       end
+
+      // Windows of the previous search may still be in flight after an entry
       if (search_entry) begin
         epoch_q          <= epoch_q + 1'b1;
         win_count_q      <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
         win_count_prev_q <= win_count_q;
-      end
-
-      // Without a delay the slot side takes the start in its own cycle
-      if (start) begin
-        in_flight_q <= !(slot_start_i && (slot_attempt_i == tag_o.attempt));
-      end else if (slot_start_i) begin
-        in_flight_q <= 1'b0;
+        prev_win32_q     <= search_win32_q;
+        prev_thresh_q    <= search_thresh_q;
+        prev_target_q    <= search_target_q;
       end
     end
   end
 
-  assign start_o    = start;
-  assign attempt_o  = in_flight_q ? attempt_q_settings : attempt_live;
+  // ---------------------------------------------------------------------------
+  // Hand-off to the slot side
+  // ---------------------------------------------------------------------------
+  // Starts come at least EntrySpacing words apart and the delay line holds at
+  // most DelayMax words, so two starts can wait for the slot side at once.
+  logic     older_valid_q;
+  attempt_t older_q;
+  logic     newer_valid_q;
+  logic     slot_takes;
+  logic     same_cycle;
+
+  assign slot_takes = slot_start_i && (older_valid_q || newer_valid_q);
+  assign same_cycle = start && slot_start_i && (slot_attempt_i == tag_o.attempt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_valid_q <= 1'b0;
+      older_q       <= '0;
+      newer_valid_q <= 1'b0;
+    end else begin
+      if (start && !same_cycle && newer_valid_q && !(slot_takes && !older_valid_q)) begin
+        older_valid_q <= 1'b1;
+        older_q       <= attempt_q_settings;
+      end else if (slot_takes && older_valid_q) begin
+        older_valid_q <= 1'b0;
+      end
+
+      if (start) begin
+        newer_valid_q <= !same_cycle;
+      end else if (slot_takes && !older_valid_q) begin
+        newer_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign start_o = start;
+  assign attempt_o = older_valid_q ? older_q : newer_valid_q ? attempt_q_settings : attempt_live;
   assign vga_load_o = start && fresh;
 
   always_comb begin
     tag_o         = '0;
     tag_o.start   = start;
+    tag_o.resume  = resume;
     tag_o.fresh   = fresh;
     tag_o.preset  = cfg_i.preset_mode;
     tag_o.epoch   = search_entry ? epoch_q + 1'b1 : epoch_q;
@@ -361,7 +547,7 @@ module nrc_acq_front
 
   assign feed = (state_q == FrontSearch) && !start && !search_entry && !read_low && !servo_high;
   assign win_first = (win_pos_q == 2'd0);
-  assign win_last = (win_pos_q == (win32_q ? 2'd3 : 2'd1));
+  assign win_last = (win_pos_q == (search_win32_q ? 2'd3 : 2'd1));
   assign window_limit = (cfg_i.pre_timeout == '0) ? 8'd1 : cfg_i.pre_timeout;
   assign timeout_window = win_last && ((windows_done_q + 8'd1) == window_limit);
 
@@ -415,6 +601,26 @@ module nrc_acq_front
 
   assign load_lead = DelayWidth'(LoadLead) - delay_i;
 
+  // The fit works on the previous search's last windows for eight cycles
+  // after an entry and takes that search's window size with them.
+  localparam int unsigned FitDrainCycles = 8;
+  localparam int unsigned FitDrainWidth = $clog2(FitDrainCycles + 1);
+
+  logic [FitDrainWidth-1:0] fit_drain_q;
+  logic                     fit_win32;
+
+  assign fit_win32 = (fit_drain_q != '0) ? prev_win32_q : search_win32_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_drain_q <= '0;
+    end else if (search_entry) begin
+      fit_drain_q <= FitDrainWidth'(FitDrainCycles);
+    end else if (fit_drain_q != '0) begin
+      fit_drain_q <= fit_drain_q - 1'b1;
+    end
+  end
+
   nrc_correlator #(
       .TagWidth($bits(window_tag_t))
   ) u_correlator (
@@ -425,7 +631,7 @@ module nrc_acq_front
       .window_first_i(win_first),
       .window_last_i (win_last),
       .tag_i         ({epoch_q, attempt_q, timeout_window}),
-      .win32_i       (win32_q),
+      .win32_i       (search_win32_q),
       .tone_inc_i    (tone_inc_q),
       .load_lead_i   (load_lead),
       .xd_word_i     (xd_word_i),
@@ -456,7 +662,7 @@ module nrc_acq_front
       .aux_y_o       (aux_y),
       .aux_ready_i   (aux_ready),
       .aux_result_i  (aux_result),
-      .win32_i       (win32_q),
+      .win32_i       (fit_win32),
       .win_count_i   (win_count_q),
       .delay_i       (delay_i),
       .zone_step_i   (attempt_q_settings.zone_step),
@@ -521,9 +727,10 @@ module nrc_acq_front
   localparam logic signed [ToneProductWidth-1:0] ToneErrMin = -(1 <<< (ToneErrWidth - 1));
 
   assign tone_window = window_valid && hit && !detected_q[window_tag.epoch] && cfg_i.agc_en;
-  assign tone_diff   = ToneDiffWidth'(tone_target_q) - ToneDiffWidth'(window_mag);
-  assign tone_mant   = {1'b0, cfg_i.tone_gain.mant};
-  assign tone_term   = tone_product_q >>> cfg_i.tone_gain.exp;
+  assign tone_diff   = ToneDiffWidth'(window_previous ? prev_target_q : search_target_q) -
+                       ToneDiffWidth'(window_mag);
+  assign tone_mant = {1'b0, cfg_i.tone_gain.mant};
+  assign tone_term = tone_product_q >>> cfg_i.tone_gain.exp;
 
   // sat_16 of the term, compared before the negation so that the two are not
   // on one path
@@ -566,5 +773,12 @@ module nrc_acq_front
   `NRC_ASSERT(OneToneUpdatePerWindow_A, !(tone_2_q && $past(tone_2_q)))
   `NRC_ASSERT(ZoneHeldInAttempt_A, busy |=> !busy || $stable(zone_settings))
   `NRC_ASSERT(EpochChangesAtEntry_A, (epoch_q != $past(epoch_q)) |-> $past(search_entry))
+  `NRC_ASSERT(EntriesSpaced_A, (start || resume) |-> spaced)
+  `NRC_ASSERT(FlightCountInRange_A, flight_count_q <= FlightCountWidth'(FlightLimit))
+  `NRC_ASSERT(NoPushWhenFlightFull_A,
+              !(flight_push && (flight_count_q == FlightCountWidth'(FlightLimit)) && !flight_pop))
+  `NRC_ASSERT(HandOffNeverOverfills_A,
+              !(start && !same_cycle && older_valid_q && newer_valid_q && !slot_takes))
+  `NRC_ASSERT(SlotTakesPendingOnly_A, !slot_start_i || older_valid_q || newer_valid_q || same_cycle)
 
 endmodule

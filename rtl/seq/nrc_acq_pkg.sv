@@ -15,10 +15,14 @@ package nrc_acq_pkg;
   localparam int unsigned AttemptEvents = 7;  // start, two finds, suspend, resume, lock, end
   localparam int unsigned LoadLead = 12;  // slots from a window's last word to its load
   localparam int unsigned GainLead = 7;  // cycles from a word's slot to its loop gain stage
+  localparam int unsigned EntrySpacing = 8;  // words between starts or resumes
+  localparam int unsigned FlightLimit = 8;  // attempts in flight up to the framer
+  localparam int unsigned FlightWords = 128;  // words an attempt counts after its read gate falls
 
   // carried with each word through the delay line
   typedef struct packed {
     logic                      start;
+    logic                      resume;
     logic                      fresh;    // the start loads the zone step
     logic                      preset;
     logic [EpochWidth-1:0]     epoch;

@@ -156,7 +156,7 @@ module nrc_acq_slot
             end_cause     = read_low ? CauseReadEarly : CauseNoPreamble;
             close         = 1'b1;
             state_d       = AcqIdle;
-          end else if (!servo_high) begin
+          end else if (tag_i.resume) begin
             want[SlotMain]  = 1'b1;
             want[SlotFound] = preset_q;
             main_kind       = EvResume;

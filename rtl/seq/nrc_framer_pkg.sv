@@ -9,7 +9,7 @@ package nrc_framer_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned Records = 16;
+  localparam int unsigned Records = nrc_acq_pkg::FlightLimit;  // one per attempt in flight
   localparam int unsigned SlotWidth = $clog2(Records);
   localparam int unsigned PtrWidth = SlotWidth + 1;
   localparam int unsigned OffsetWidth = WinWidth + 1;

@@ -594,6 +594,10 @@ module nrc_framer_records
               !(take_end && streaming_q && (event_i.kind != EvResume)) || event_ahead)
   `NRC_ASSERT(OwnerHasMarkRoom_A, !(owner_valid_q && owner_end_known_q && owner.markless))
 
+  // one record for every attempt in flight
+  `NRC_ASSERT(RecordForEveryStart_A,
+              event_empty_i || (event_i.kind != EvStart) || (rec_count != PtrWidth'(Records)))
+
   // split sectors
   `NRC_ASSERT(ResumeOnlyAfterWedge_A, !(apply_resume && finished_q[resume_slot]))
   `NRC_ASSERT(ParkOnlyWhenFree_A, !(park && park_q))
