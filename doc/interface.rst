@@ -859,6 +859,14 @@ one beat with TKEEP 0x00, TLAST, BAD and the cause of that end
 (READ_EARLY, NO_PREAMBLE or SYNC_MISS by the rules of section `Packet
 outcome`_ applied to the second part).
 
+A wedge of a split sector lasts at most 65,536 words, counted from its first
+word with the servo gate high. When the servo gate is still high on the
+word after that, the attempt ends there as if the read gate had fallen in
+the wedge, and its packet is closed with READ_EARLY. A start after such an
+end still needs the read gate to be seen low first. With this limit, the
+bits of one attempt from its start index to the end of its packet span
+fewer than 2^21 bit indices, and the framer holds bit indices modulo 2^22.
+
 Servo estimator
 ===============
 
