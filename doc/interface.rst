@@ -859,14 +859,6 @@ one beat with TKEEP 0x00, TLAST, BAD and the cause of that end
 (READ_EARLY, NO_PREAMBLE or SYNC_MISS by the rules of section `Packet
 outcome`_ applied to the second part).
 
-A wedge of a split sector lasts at most 65,536 words, counted from its first
-word with the servo gate high. When the servo gate is still high on the
-word after that, the attempt ends there as if the read gate had fallen in
-the wedge, and its packet is closed with READ_EARLY. A start after such an
-end still needs the read gate to be seen low first. With this limit, the
-bits of one attempt from its start index to the end of its packet span
-fewer than 2^21 bit indices, and the framer holds bit indices modulo 2^22.
-
 Servo estimator
 ===============
 
@@ -997,6 +989,14 @@ preset mode the found index of an attempt is its start index ``B``, and that
 of a resume is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the
 loop unchanged, and loads ``A`` as section `Starts and the held frequency`_
 states.
+
+An attempt lasts at most 2^19 words. If it has not ended by then, it ends
+on word *w* + 2^19, *w* being its start word, as if the read gate had fallen
+on that word (cause READ_EARLY, or the rules of section `Split sectors`_ for
+a fall in the wedge). The next start still needs the read gate to be seen
+low. The bits of one attempt, from its start index to the last bit that its
+packet depends on, therefore span fewer than 2^23 bit indices, and the
+framer holds bit indices modulo 2^24.
 
 Events that meet are resolved as follows. A gate event in the slot of a
 load or a timeout ends the attempt, and the load or timeout is dropped. A
