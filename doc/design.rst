@@ -106,6 +106,25 @@ edge e1. A start is taken only when seven entries of the event queue are
 free, room for every event an attempt can push (start, two found events,
 suspend, resume, loss of lock, end).
 
+The search part also applies the start holds of the specification. A
+counter of words since the last start or resume enforces the eight-word
+spacing, and a three-stage record of zone-field changes holds a start for
+the word of a change and the two words after it. The zone fields, CTRL.ZONE
+and PHASE_PRESET are compared with their values of the previous cycle,
+from the register file's flops. The attempts in flight are counted by a
+FIFO of eight 8-bit expiry words, written at the first read-gate low after
+each start and popped when a free-running word counter reaches the entry.
+A start needs fewer than eight entries, so the framer's eight records
+always have room.
+
+The slot part takes a start's settings from the search part when the start
+reaches its slot. Starts are at least eight words apart and the delay line
+holds at most 12 words, so at most two starts wait in the line. The search
+part keeps the newer one in its attempt register and the older one in a
+second register, and the slot part takes the older first. A resume is
+passed in the word tag, because the spacing can hold it after the servo
+gate has fallen.
+
 The settings of the zone selected at a start hold for the whole attempt,
 including its resume after a wedge. They are latched as given in the
 following table.
@@ -163,9 +182,12 @@ its search, so the value is the same.
 The next search can be entered while windows of the previous one are still
 in the CORDIC, because a read gate that falls and rises again within a few
 words leaves the last window's result up to seven cycles after the entry.
-Such a result is judged against the run and window count of its own search,
-and the fit keeps the previous search's window count, zone step and required
-phase for eight cycles after the entry. The first window of the new search
+Such a result is judged against the run, window count, threshold and tone
+target of its own search, and the fit keeps the previous search's window
+count, zone step and required phase for eight cycles after the entry. The
+search part gives the fit the previous search's window size for the same
+eight cycles. Because entries are eight words apart, only windows of the
+previous search can still be in flight at an entry. The first window of the new search
 reaches the fit later than that. A find of the previous attempt therefore
 still reaches its load slot, where the slot part applies it when the
 attempt's end lies in a later slot, as it does with a long delay in use.
@@ -186,7 +208,9 @@ reset carrying bits 8d to 8d + 7. It takes events from the queue head and
 compares indices with wrap-around arithmetic. It learns that an end index
 lies beyond bit *X* when ``nco_count_i`` has passed ``X + 16`` and no end
 event with an index at or below *X* is queued. It hands at most one beat per
-cycle to the skid buffer and never waits.
+cycle to the skid buffer and never waits. It keeps eight attempt records,
+one for each attempt that the search part lets be in flight, and an
+assertion checks that a start event never finds all of them in use.
 
 Skid buffer
 -----------

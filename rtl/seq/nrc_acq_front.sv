@@ -267,6 +267,8 @@ module nrc_acq_front
   logic                             can_split;
   logic                             spaced;
   logic                             flight_full;
+  logic                             cut;
+  logic                             end_low;
   logic                             start;
   logic                             resume;
   logic                             fresh;
@@ -278,6 +280,7 @@ module nrc_acq_front
 
   assign read_low = !sb_i.read_gate;
   assign servo_high = sb_i.servo_gate;
+  assign end_low = read_low || cut;
   assign can_split  = !split_used_q && (attempt_q_settings.split_bits != '0) &&
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
 
@@ -297,14 +300,14 @@ module nrc_acq_front
     end else begin
       unique case (state_q)
         FrontSearch, FrontWait, FrontRun: begin
-          if (read_low) begin
+          if (end_low) begin
             state_d = FrontIdle;
           end else if (servo_high) begin
             state_d = can_split ? FrontWedge : FrontIdle;
           end
         end
         FrontWedge: begin
-          if (read_low) begin
+          if (end_low) begin
             state_d = FrontIdle;
           end else if (!servo_high && spaced) begin
             state_d      = preset_q ? FrontRun : FrontSearch;
@@ -352,6 +355,28 @@ module nrc_acq_front
       since_entry_q <= SpacingWidth'(1);
     end else if (!spaced) begin
       since_entry_q <= since_entry_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Attempt length
+  // ---------------------------------------------------------------------------
+  // An attempt that is still open 2^19 words after its start ends as if the
+  // read gate had fallen, which bounds the spread of the framer's indices.
+  localparam int unsigned AgeWidth = AttemptWordsLog2 + 1;
+  localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(1) << AttemptWordsLog2;
+
+  logic [AgeWidth-1:0] age_q;
+
+  assign cut = (age_q == AgeLimit) && (state_q inside {FrontSearch, FrontWait, FrontRun, FrontWedge});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= AgeLimit;
+    end else if (start) begin
+      age_q <= AgeWidth'(1);
+    end else if (age_q != AgeLimit) begin
+      age_q <= age_q + 1'b1;
     end
   end
 
@@ -528,6 +553,7 @@ module nrc_acq_front
     tag_o         = '0;
     tag_o.start   = start;
     tag_o.resume  = resume;
+    tag_o.cut     = cut;
     tag_o.fresh   = fresh;
     tag_o.preset  = cfg_i.preset_mode;
     tag_o.epoch   = search_entry ? epoch_q + 1'b1 : epoch_q;
@@ -545,7 +571,7 @@ module nrc_acq_front
   logic       win_first;
   logic       win_last;
 
-  assign feed = (state_q == FrontSearch) && !start && !search_entry && !read_low && !servo_high;
+  assign feed = (state_q == FrontSearch) && !start && !search_entry && !end_low && !servo_high;
   assign win_first = (win_pos_q == 2'd0);
   assign win_last = (win_pos_q == (search_win32_q ? 2'd3 : 2'd1));
   assign window_limit = (cfg_i.pre_timeout == '0) ? 8'd1 : cfg_i.pre_timeout;

@@ -18,11 +18,13 @@ package nrc_acq_pkg;
   localparam int unsigned EntrySpacing = 8;  // words between starts or resumes
   localparam int unsigned FlightLimit = 8;  // attempts in flight up to the framer
   localparam int unsigned FlightWords = 128;  // words an attempt counts after its read gate falls
+  localparam int unsigned AttemptWordsLog2 = 19;  // longest attempt, 2^19 words
 
   // carried with each word through the delay line
   typedef struct packed {
     logic                      start;
     logic                      resume;
+    logic                      cut;      // the attempt reached its length limit
     logic                      fresh;    // the start loads the zone step
     logic                      preset;
     logic [EpochWidth-1:0]     epoch;

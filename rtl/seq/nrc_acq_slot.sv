@@ -116,7 +116,7 @@ module nrc_acq_slot
   logic                         find_load;
   logic                         held_load;
 
-  assign read_low   = !sb_i.read_gate;
+  assign read_low   = !sb_i.read_gate || tag_i.cut;
   assign servo_high = sb_i.servo_gate;
   assign gate_event = read_low || servo_high;
   assign can_split  = !split_used_q && (split_bits_q != '0) && (split_bits_q < sector_bits_q);

@@ -13,7 +13,9 @@ module nrc_framer
     // detector words
     input  logic       in_valid_i,
     input  det_word_t  in_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bit_index_t nco_count_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // event queue
     input  logic       event_empty_i,
     input  seq_event_t event_i,
@@ -30,7 +32,11 @@ module nrc_framer
   // ===========================================================================
   // Attempt records
   // ===========================================================================
-  bit_index_t                    position;
+  frame_index_t nco_count;
+
+  assign nco_count = nco_count_i[FrameIndexWidth-1:0];
+
+  frame_index_t                  position;
   record_array_t                 rec;
   logic          [  Records-1:0] end_known;
   logic          [  Records-1:0] bound_known;
@@ -42,9 +48,9 @@ module nrc_framer
   tag_t                          owner_tag;
   search_t                       owner_search;
   logic                          owner_lock_known;
-  bit_index_t                    owner_lock;
+  frame_index_t                  owner_lock;
   logic                          tail_lock_known;
-  bit_index_t                    tail_lock;
+  frame_index_t                  tail_lock;
   logic                          finish;
   logic                          wedge_set;
   logic          [SlotWidth-1:0] finish_slot;
@@ -55,7 +61,7 @@ module nrc_framer
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .in_valid_i        (in_valid_i),
-      .nco_count_i       (nco_count_i),
+      .nco_count_i       (nco_count),
       .position_o        (position),
       .event_empty_i     (event_empty_i),
       .event_i           (event_i),
@@ -84,15 +90,15 @@ module nrc_framer
   // ===========================================================================
   // Sync search
   // ===========================================================================
-  logic                           word_valid;
-  det_word_t                      word;
-  bit_index_t                     word_position;
-  logic       [ $bits(tag_t)-1:0] search_tag;
-  logic       [        Lanes-1:0] mark_end;
-  logic                           window_closed;
-  logic       [DistanceWidth-1:0] end_distance;
-  logic       [DistanceWidth-1:0] lock_distance;
-  logic       [DistanceWidth-1:0] nco_distance;
+  logic                             word_valid;
+  det_word_t                        word;
+  frame_index_t                     word_position;
+  logic         [ $bits(tag_t)-1:0] search_tag;
+  logic         [        Lanes-1:0] mark_end;
+  logic                             window_closed;
+  logic         [DistanceWidth-1:0] end_distance;
+  logic         [DistanceWidth-1:0] lock_distance;
+  logic         [DistanceWidth-1:0] nco_distance;
 
   nrc_sync_search #(
       .TagWidth     ($bits(tag_t)),
@@ -104,7 +110,7 @@ module nrc_framer
       .in_valid_i     (in_valid_i),
       .in_i           (in_i),
       .position_i     (position),
-      .nco_count_i    (nco_count_i),
+      .nco_count_i    (nco_count),
       .tag_i          (owner_tag),
       .pattern_i      (owner_search.pattern),
       .length_i       (owner_search.length),
@@ -132,14 +138,14 @@ module nrc_framer
   // ===========================================================================
   // Packing
   // ===========================================================================
-  logic       push_a;
-  beat_t      push_a_beat;
-  logic       push_b;
-  beat_t      push_b_beat;
-  logic       tail_load;
-  logic       tail_load_miss;
-  beat_t      tail_load_beat;
-  bit_index_t tail_limit;
+  logic         push_a;
+  beat_t        push_a_beat;
+  logic         push_b;
+  beat_t        push_b_beat;
+  logic         tail_load;
+  logic         tail_load_miss;
+  beat_t        tail_load_beat;
+  frame_index_t tail_limit;
 
   nrc_framer_pack u_pack (
       .clk_i           (clk_i),
@@ -153,7 +159,7 @@ module nrc_framer
       .end_distance_i  (end_distance),
       .lock_distance_i (lock_distance),
       .nco_distance_i  (nco_distance),
-      .nco_count_i     (nco_count_i),
+      .nco_count_i     (nco_count),
       .rec_i           (rec),
       .bound_known_i   (bound_known),
       .bound_suspend_i (bound_suspend),
@@ -176,7 +182,7 @@ module nrc_framer
   nrc_framer_emit u_emit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .nco_count_i      (nco_count_i),
+      .nco_count_i      (nco_count),
       .position_i       (position),
       .push_a_i         (push_a),
       .push_a_beat_i    (push_a_beat),
@@ -209,7 +215,8 @@ module nrc_framer
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `NRC_ASSERT(FinishOnLiveRecord_A,
-              !finish || (32'(SlotWidth'(finish_slot - head_slot)) < 32'(rec_count)))
+  `NRC_ASSERT(
+      FinishOnLiveRecord_A,
+      !finish || (FrameIndexWidth'(SlotWidth'(finish_slot - head_slot)) < FrameIndexWidth'(rec_count)))
 
 endmodule

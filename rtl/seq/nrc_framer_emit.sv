@@ -10,8 +10,8 @@ module nrc_framer_emit
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  bit_index_t                    nco_count_i,
-    input  bit_index_t                    position_i,
+    input  frame_index_t                  nco_count_i,
+    input  frame_index_t                  position_i,
     // beats from the packing stage
     input  logic                          push_a_i,
     input  beat_t                         push_a_beat_i,
@@ -20,7 +20,7 @@ module nrc_framer_emit
     input  logic                          tail_load_i,
     input  logic                          tail_load_miss_i,
     input  beat_t                         tail_load_beat_i,
-    input  bit_index_t                    tail_limit_i,
+    input  frame_index_t                  tail_limit_i,
     input  logic          [SlotWidth-1:0] tail_load_slot_i,
     // record state
     input  record_array_t                 rec_i,
@@ -32,7 +32,7 @@ module nrc_framer_emit
     input  logic          [SlotWidth-1:0] head_slot_i,
     input  logic          [ PtrWidth-1:0] rec_count_i,
     input  logic                          tail_lock_known_i,
-    input  bit_index_t                    tail_lock_i,
+    input  frame_index_t                  tail_lock_i,
     output logic          [SlotWidth-1:0] tail_slot_o,
     output logic                          free_head_o,
     // beats to the skid buffer
@@ -51,22 +51,22 @@ module nrc_framer_emit
   // ===========================================================================
   // Tail beat awaiting the end index
   // ===========================================================================
-  logic                       tail_valid_q;
-  logic                       tail_miss_q;
-  beat_t                      tail_q;
-  bit_index_t                 tail_limit_q;
-  logic       [SlotWidth-1:0] tail_slot_q;
-  logic                       tail_known;
-  logic                       tail_short;
-  logic                       tail_lock;
-  logic                       tail_clear;
-  logic                       tail_release;
-  beat_t                      tail_beat;
+  logic                         tail_valid_q;
+  logic                         tail_miss_q;
+  beat_t                        tail_q;
+  frame_index_t                 tail_limit_q;
+  logic         [SlotWidth-1:0] tail_slot_q;
+  logic                         tail_known;
+  logic                         tail_short;
+  logic                         tail_lock;
+  logic                         tail_clear;
+  logic                         tail_release;
+  beat_t                        tail_beat;
 
-  assign tail_known   = tail_miss_q ? bound_known_i[tail_slot_q] : end_known_i[tail_slot_q];
-  assign tail_short   = signed'(rec_i[tail_slot_q].end_index - tail_limit_q) < 0;
-  assign tail_lock    = tail_lock_known_i && (signed'(tail_lock_i - tail_limit_q) < -EndMargin);
-  assign tail_clear   = signed'(nco_count_i - tail_limit_q) >= ClearMargin;
+  assign tail_known = tail_miss_q ? bound_known_i[tail_slot_q] : end_known_i[tail_slot_q];
+  assign tail_short = int'(signed'(rec_i[tail_slot_q].end_index - tail_limit_q)) < 0;
+  assign tail_lock = tail_lock_known_i && (int'(signed'(tail_lock_i - tail_limit_q)) < -EndMargin);
+  assign tail_clear = int'(signed'(nco_count_i - tail_limit_q)) >= ClearMargin;
   assign tail_release = tail_valid_q && (tail_known || (!tail_miss_q && tail_clear));
 
   always_comb begin
@@ -189,7 +189,7 @@ module nrc_framer_emit
   assign head_orphan = head_live && end_known_i[head_slot] && !rec_i[head_slot].markless &&
                        !bound_suspend_i[head_slot] && !wedge_i[head_slot] &&
                        !finished_i[head_slot] &&
-                       (signed'(position_i - rec_i[head_slot].end_index) >= PassMargin);
+                       (int'(signed'(position_i - rec_i[head_slot].end_index)) >= PassMargin);
 
   assign forward = head_live && !head_markless && !head_orphan && (queue_count != '0);
   assign emit = head_markless || head_orphan || forward;
@@ -259,8 +259,9 @@ module nrc_framer_emit
   `NRC_ASSERT(NoOrphan_A, !head_orphan)
   `NRC_ASSERT(QueuedBeatHasRecord_A, (queue_count == '0) || head_live)
   `NRC_ASSERT(QueueHeadIndexInRange_A, queue_head_index < QueuePtrWidth'(QueueDepth))
-  `NRC_ASSERT(BeatQueueNoOverflow_A,
-              (32'(queue_count) + 32'(writes)) <= (32'(QueueDepth) + 32'(queue_pop)))
+  `NRC_ASSERT(
+      BeatQueueNoOverflow_A,
+      (FrameIndexWidth'(queue_count) + FrameIndexWidth'(writes)) <= (FrameIndexWidth'(QueueDepth) + FrameIndexWidth'(queue_pop)))
   `NRC_ASSERT(OneTail_A, !(tail_load_i && tail_valid_q))
   `NRC_ASSERT(TailReleaseAlone_A, !(tail_release && (push_b_i || tail_load_i)))
   `NRC_ASSERT(PacketOrder_A, !beat_valid_o || (beat_o.sop == !open_q))

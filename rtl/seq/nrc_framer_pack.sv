@@ -13,14 +13,14 @@ module nrc_framer_pack
     // searched word
     input  logic                              word_valid_i,
     input  det_word_t                         word_i,
-    input  bit_index_t                        word_position_i,
+    input  frame_index_t                      word_position_i,
     input  tag_t                              tag_i,
     input  logic          [        Lanes-1:0] mark_end_i,
     input  logic                              window_closed_i,
     input  logic          [DistanceWidth-1:0] end_distance_i,
     input  logic          [DistanceWidth-1:0] lock_distance_i,
     input  logic          [DistanceWidth-1:0] nco_distance_i,
-    input  bit_index_t                        nco_count_i,
+    input  frame_index_t                      nco_count_i,
     // record state
     input  record_array_t                     rec_i,
     input  logic          [      Records-1:0] bound_known_i,
@@ -33,7 +33,7 @@ module nrc_framer_pack
     output logic                              tail_load_o,
     output logic                              tail_load_miss_o,
     output beat_t                             tail_load_beat_o,
-    output bit_index_t                        tail_limit_o,
+    output frame_index_t                      tail_limit_o,
     // record updates
     output logic                              finish_o,
     output logic                              wedge_set_o,
@@ -226,23 +226,23 @@ module nrc_framer_pack
   // In Held the beat of the split point waits for its bound. The bound is
   // compared with the split end from registers, so a decision waits until the
   // compare has seen the split end of the current record.
-  logic       [SlotWidth-1:0] cur_slot;
-  logic                       held_valid_q;
-  beat_t                      held_beat_q;
-  bit_index_t                 split_end_q;
-  bit_index_t                 held_bound;
-  logic                       held_armed_q;
-  logic                       held_known_q;
-  logic                       held_short_q;
-  logic                       held_clear_q;
-  cause_e                     held_cause_q;
-  logic                       held_ready;
-  logic                       held_wedge;
-  logic                       held_close;
-  logic                       wedge_close;
-  logic                       close_packet;
-  beat_t                      held_beat;
-  beat_t                      close_beat;
+  logic         [SlotWidth-1:0] cur_slot;
+  logic                         held_valid_q;
+  beat_t                        held_beat_q;
+  frame_index_t                 split_end_q;
+  frame_index_t                 held_bound;
+  logic                         held_armed_q;
+  logic                         held_known_q;
+  logic                         held_short_q;
+  logic                         held_clear_q;
+  cause_e                       held_cause_q;
+  logic                         held_ready;
+  logic                         held_wedge;
+  logic                         held_close;
+  logic                         wedge_close;
+  logic                         close_packet;
+  beat_t                        held_beat;
+  beat_t                        close_beat;
 
   assign cur_slot = cur_ptr_q[SlotWidth-1:0];
   assign held_bound = bound_suspend_i[cur_slot] ? rec_i[cur_slot].suspend_index :
@@ -258,8 +258,8 @@ module nrc_framer_pack
     end else begin
       held_armed_q <= (state_q == FrHeld);
       held_known_q <= bound_known_i[cur_slot];
-      held_short_q <= signed'(held_bound - split_end_q) < EndMargin;
-      held_clear_q <= signed'(nco_count_i - split_end_q) >= (EndMargin + ClearMargin);
+      held_short_q <= int'(signed'(held_bound - split_end_q)) < EndMargin;
+      held_clear_q <= int'(signed'(nco_count_i - split_end_q)) >= (EndMargin + ClearMargin);
       held_cause_q <= bound_suspend_i[cur_slot] ? CauseServoEarly : rec_i[cur_slot].cause;
     end
   end
@@ -327,7 +327,7 @@ module nrc_framer_pack
   assign wedge_set_o   = held_wedge || (delivering && split_pass);
 
   // The limit is D + SECTOR_BITS + 16, the first end index that is not short
-  assign tail_limit_o  = word_position_i + 32'(near) + 32'(EndMargin);
+  assign tail_limit_o  = word_position_i + FrameIndexWidth'(near) + FrameIndexWidth'(EndMargin);
 
   always_comb begin
     state_d = state;
@@ -390,7 +390,7 @@ module nrc_framer_pack
     end
     if (split_hold) begin
       held_beat_q <= (count > 5'(Lanes)) ? second_beat : first_beat;
-      split_end_q <= word_position_i + 32'(near);
+      split_end_q <= word_position_i + FrameIndexWidth'(near);
     end
   end
 
@@ -402,7 +402,7 @@ module nrc_framer_pack
 
   assign split_open = emit_second ? !(second_beat.last || second_beat.bad) :
                                     !(first_beat.last || first_beat.bad);
-  assign first_in_time = signed'(rec_i[finish_slot_o].start + 32'(rec_i[finish_slot_o].data_lo) -
+  assign first_in_time = signed'(rec_i[finish_slot_o].start + FrameIndexWidth'(rec_i[finish_slot_o].data_lo) -
                                  word_position_i) > 0;
 
   `NRC_ASSERT(

@@ -19,6 +19,12 @@ package nrc_framer_pkg;
   localparam int unsigned BeatWidth = Lanes * ByteWidth;
   localparam int unsigned MinMarkLength = 8;
 
+  // An attempt spans fewer than 2^23 bit indices, so indices are held modulo
+  // 2^24 and compared by their difference.
+  localparam int unsigned FrameIndexWidth = 24;
+
+  typedef logic [FrameIndexWidth-1:0] frame_index_t;
+
   // ---------------------------------------------------------------------------
   // Margins in bits between the stream position and the NCO count or an event
   // ---------------------------------------------------------------------------
@@ -50,8 +56,8 @@ package nrc_framer_pkg;
   // The end is the attempt's end, or a suspend that ends it. A suspend that
   // may open a wedge bounds the first part only and is kept apart.
   typedef struct packed {
-    bit_index_t             start;
-    bit_index_t             found;
+    frame_index_t           start;
+    frame_index_t           found;
     logic [SyncWidth-1:0]   pattern;
     logic [5:0]             length;
     logic [5:0]             tolerance;
@@ -59,9 +65,9 @@ package nrc_framer_pkg;
     logic [OffsetWidth-1:0] data_hi;
     logic [SectorWidth-1:0] quota;
     logic [SectorWidth-1:0] rest;
-    bit_index_t             end_index;
+    frame_index_t           end_index;
     cause_e                 cause;
-    bit_index_t             suspend_index;
+    frame_index_t           suspend_index;
     logic                   resumed;
     logic                   markless;
     logic                   cut_short;
@@ -71,15 +77,15 @@ package nrc_framer_pkg;
 
   // Search settings of the record that owns a word
   typedef struct packed {
-    bit_index_t             start;
+    frame_index_t           start;
     logic                   found_known;
-    bit_index_t             found;
+    frame_index_t           found;
     logic [SyncWidth-1:0]   pattern;
     logic [5:0]             length;
     logic [5:0]             tolerance;
     logic [OffsetWidth-1:0] data_lo;
     logic [OffsetWidth-1:0] data_hi;
-    bit_index_t             bound;
+    frame_index_t           bound;
   } search_t;
 
   // The bound of a word is the split suspend in the first part, else the end

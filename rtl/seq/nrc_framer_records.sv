@@ -12,8 +12,8 @@ module nrc_framer_records
     input  logic                          rst_ni,
     // stream
     input  logic                          in_valid_i,
-    input  bit_index_t                    nco_count_i,
-    output bit_index_t                    position_o,
+    input  frame_index_t                  nco_count_i,
+    output frame_index_t                  position_o,
     // event queue
     input  logic                          event_empty_i,
     input  seq_event_t                    event_i,
@@ -37,10 +37,10 @@ module nrc_framer_records
     output tag_t                          owner_tag_o,
     output search_t                       owner_search_o,
     output logic                          owner_lock_known_o,
-    output bit_index_t                    owner_lock_o,
+    output frame_index_t                  owner_lock_o,
     // loss of lock of the tail record
     output logic                          tail_lock_known_o,
-    output bit_index_t                    tail_lock_o
+    output frame_index_t                  tail_lock_o
 );
 
   localparam int unsigned LockSlots = 2;
@@ -64,7 +64,7 @@ module nrc_framer_records
   logic          [SlotWidth-1:0] newest_slot;
   logic          [SlotWidth-1:0] head_slot;
   logic          [SlotWidth-1:0] owner_slot_q;
-  bit_index_t                    position_q;
+  frame_index_t                  position_q;
   logic                          awaiting_end_q;
   logic                          suspended_q;
   logic                          lock_seen_q;
@@ -76,6 +76,9 @@ module nrc_framer_records
   logic                          take_end;
   logic                          to_record;
 
+  frame_index_t                  event_index;
+
+  assign event_index = event_i.index[FrameIndexWidth-1:0];
   assign rec_count = wr_ptr_q - rd_ptr_q;
   assign wr_slot = wr_ptr_q[SlotWidth-1:0];
   assign newest_slot = SlotWidth'(wr_ptr_q - 1'b1);
@@ -106,7 +109,7 @@ module nrc_framer_records
 
   always_comb begin
     new_record           = '0;
-    new_record.start     = event_i.index;
+    new_record.start     = event_index;
     new_record.pattern   = event_i.sync.pattern;
     new_record.length    = mark_length;
     new_record.tolerance = event_i.sync.tolerance;
@@ -130,14 +133,14 @@ module nrc_framer_records
   // A lock index matters until the last beat of its packet has left, which
   // spans at most two records at a time in practice. A third one waits at the
   // queue head.
-  logic       [LockSlots-1:0]                lock_valid_q;
-  logic       [LockSlots-1:0][SlotWidth-1:0] lock_slot_q;
-  bit_index_t [LockSlots-1:0]                lock_index_q;
-  logic       [LockSlots-1:0]                lock_owner;
-  logic       [LockSlots-1:0]                lock_tail;
-  logic       [LockSlots-1:0]                lock_newest;
-  logic                                      lock_full;
-  logic                                      lock_pick;
+  logic         [LockSlots-1:0]                lock_valid_q;
+  logic         [LockSlots-1:0][SlotWidth-1:0] lock_slot_q;
+  frame_index_t [LockSlots-1:0]                lock_index_q;
+  logic         [LockSlots-1:0]                lock_owner;
+  logic         [LockSlots-1:0]                lock_tail;
+  logic         [LockSlots-1:0]                lock_newest;
+  logic                                        lock_full;
+  logic                                        lock_pick;
 
   assign lock_full = &lock_valid_q;
   assign lock_pick = lock_valid_q[0];
@@ -150,21 +153,21 @@ module nrc_framer_records
   // in use, so the resume and the found index after it are parked here and
   // replayed after the judgement. A second record that needs the store
   // meanwhile waits at the queue head.
-  logic                         park_q;
-  logic       [  SlotWidth-1:0] park_slot_q;
-  bit_index_t                   park_index_q;
-  logic       [  SyncWidth-1:0] park_pattern_q;
-  logic       [            5:0] park_length_q;
-  logic       [            5:0] park_tolerance_q;
-  logic       [OffsetWidth-1:0] park_lo_q;
-  logic       [OffsetWidth-1:0] park_hi_q;
-  logic                         park_found_q;
-  bit_index_t                   park_found_index_q;
-  logic                         replay;
-  logic                         must_park;
-  logic                         park;
-  logic                         parked_newest;
-  logic                         hold_event;
+  logic                           park_q;
+  logic         [  SlotWidth-1:0] park_slot_q;
+  frame_index_t                   park_index_q;
+  logic         [  SyncWidth-1:0] park_pattern_q;
+  logic         [            5:0] park_length_q;
+  logic         [            5:0] park_tolerance_q;
+  logic         [OffsetWidth-1:0] park_lo_q;
+  logic         [OffsetWidth-1:0] park_hi_q;
+  logic                           park_found_q;
+  frame_index_t                   park_found_index_q;
+  logic                           replay;
+  logic                           must_park;
+  logic                           park;
+  logic                           parked_newest;
+  logic                           hold_event;
 
   assign replay = park_q && judged[park_slot_q];
   assign parked_newest = park_q && (park_slot_q == newest_slot);
@@ -212,7 +215,7 @@ module nrc_framer_records
 
   always_ff @(posedge clk_i) begin
     if (park) begin
-      park_index_q     <= event_i.index;
+      park_index_q     <= event_index;
       park_pattern_q   <= event_i.sync.pattern;
       park_length_q    <= mark_length;
       park_tolerance_q <= event_i.sync.tolerance;
@@ -220,7 +223,7 @@ module nrc_framer_records
       park_hi_q        <= new_record.data_hi;
     end
     if (park_found) begin
-      park_found_index_q <= event_i.index;
+      park_found_index_q <= event_index;
     end
   end
 
@@ -230,25 +233,25 @@ module nrc_framer_records
   // Queue events go straight to the newest record. Only a resume and its found
   // index can come from the store, so the slot multiplexer stays off the span
   // compare.
-  logic                         set_suspend;
-  logic                         set_end;
-  logic                         first_bound;
-  logic                         set_lock;
-  logic                         apply_resume;
-  logic                         replay_found;
-  logic       [  SlotWidth-1:0] resume_slot;
-  bit_index_t                   resume_index;
-  logic       [  SyncWidth-1:0] resume_pattern;
-  logic       [            5:0] resume_length;
-  logic       [            5:0] resume_tolerance;
-  logic       [OffsetWidth-1:0] resume_lo;
-  logic       [OffsetWidth-1:0] resume_hi;
-  bit_index_t                   span;
-  logic       [OffsetWidth-1:0] span_low;
-  logic                         span_far;
-  logic       [OffsetWidth-1:0] first_offset;
-  bit_index_t                   resume_span;
-  logic                         resume_short;
+  logic                           set_suspend;
+  logic                           set_end;
+  logic                           first_bound;
+  logic                           set_lock;
+  logic                           apply_resume;
+  logic                           replay_found;
+  logic         [  SlotWidth-1:0] resume_slot;
+  frame_index_t                   resume_index;
+  logic         [  SyncWidth-1:0] resume_pattern;
+  logic         [            5:0] resume_length;
+  logic         [            5:0] resume_tolerance;
+  logic         [OffsetWidth-1:0] resume_lo;
+  logic         [OffsetWidth-1:0] resume_hi;
+  frame_index_t                   span;
+  logic         [OffsetWidth-1:0] span_low;
+  logic                           span_far;
+  logic         [OffsetWidth-1:0] first_offset;
+  frame_index_t                   resume_span;
+  logic                           resume_short;
 
   assign set_suspend = to_record && split_suspend;
   assign set_end = to_record && !end_known_q[newest_slot] && !split_suspend &&
@@ -258,16 +261,16 @@ module nrc_framer_records
   assign replay_found = replay && park_found_q;
 
   // Span F - B against the earliest and the latest data start of the window
-  assign span = event_i.index - rec_q[newest_slot].start;
+  assign span = event_index - rec_q[newest_slot].start;
   assign span_low = span[OffsetWidth-1:0];
-  assign span_far = (span[IndexWidth-1:OffsetWidth] != '0);
+  assign span_far = (span[FrameIndexWidth-1:OffsetWidth] != '0);
   assign first_offset = (rec_q[newest_slot].data_lo < rec_q[newest_slot].data_hi) ?
                         rec_q[newest_slot].data_lo : rec_q[newest_slot].data_hi;
 
   // second part
   always_comb begin
     resume_slot = newest_slot;
-    resume_index = event_i.index;
+    resume_index = event_index;
     resume_pattern = event_i.sync.pattern;
     resume_length = mark_length;
     resume_tolerance = event_i.sync.tolerance;
@@ -291,7 +294,7 @@ module nrc_framer_records
   // measured against the new start from the store alone
   assign resume_span = rec_q[park_slot_q].end_index - park_index_q;
   assign resume_short = replay && end_known_q[park_slot_q] &&
-                        (resume_span[IndexWidth-1:OffsetWidth] == '0) &&
+                        (resume_span[FrameIndexWidth-1:OffsetWidth] == '0) &&
                         (resume_span[OffsetWidth-1:0] < park_hi_q);
 
   always_ff @(posedge clk_i) begin
@@ -300,13 +303,13 @@ module nrc_framer_records
     end
 
     if (set_found) begin
-      rec_q[newest_slot].found <= event_i.index;
+      rec_q[newest_slot].found <= event_index;
     end
     if (set_suspend) begin
-      rec_q[newest_slot].suspend_index <= event_i.index;
+      rec_q[newest_slot].suspend_index <= event_index;
     end
     if (set_end) begin
-      rec_q[newest_slot].end_index <= event_i.index;
+      rec_q[newest_slot].end_index <= event_index;
       rec_q[newest_slot].cause     <= end_cause_of(event_i.kind, event_i.cause);
     end
     if (first_bound) begin
@@ -363,7 +366,7 @@ module nrc_framer_records
 
   always_ff @(posedge clk_i) begin
     if (set_lock) begin
-      lock_index_q[lock_pick] <= event_i.index;
+      lock_index_q[lock_pick] <= event_index;
     end
   end
 
@@ -463,12 +466,12 @@ module nrc_framer_records
     for (int i = Records - 1; i >= 0; i--) begin
       logic [PtrWidth-1:0] ptr;
       logic [SlotWidth-1:0] slot;
-      logic signed [IndexWidth-1:0] ahead;
+      int ahead;
       logic kept;
       logic passed;
       ptr = rd_ptr_q + PtrWidth'(i);
       slot = ptr[SlotWidth-1:0];
-      ahead = signed'(rec_q[slot].end_index - position_q);
+      ahead = int'(signed'(rec_q[slot].end_index - position_q));
       kept = wedge_q[slot] || ((rec_q[slot].rest != '0) && !rec_q[slot].resumed);
       passed = (bound_known[slot] && rec_q[slot].markless) ||
                (end_known_q[slot] && (ahead <= (in_valid_i ? LaneBits : 0)) &&
@@ -504,7 +507,7 @@ module nrc_framer_records
     if (!rst_ni) begin
       position_q <= '0;
     end else if (in_valid_i) begin
-      position_q <= position_q + 32'(Lanes);
+      position_q <= position_q + FrameIndexWidth'(Lanes);
     end
   end
 
@@ -556,11 +559,13 @@ module nrc_framer_records
   logic event_ahead;
   logic streaming_q;
 
-  assign start_early = signed'(event_i.index + 32'(new_record.data_lo) - position_q) >= StartMargin;
-  assign resume_early = signed'(resume_index + 32'(resume_lo) - position_q) >= ResumeMargin;
-  assign found_early = signed'(park_found_index_q - position_q) >= 0;
-  assign nco_leads = signed'(nco_count_i - position_q) >= LeadMargin;
-  assign event_ahead = signed'(event_i.index - position_q) >= StartMargin;
+  assign start_early = int'(signed'(event_index + FrameIndexWidth'(new_record.data_lo) - position_q)) >=
+                       StartMargin;
+  assign resume_early = int'(signed'(resume_index + FrameIndexWidth'(resume_lo) - position_q)) >=
+                        ResumeMargin;
+  assign found_early = int'(signed'(park_found_index_q - position_q)) >= 0;
+  assign nco_leads = int'(signed'(nco_count_i - position_q)) >= LeadMargin;
+  assign event_ahead = int'(signed'(event_index - position_q)) >= StartMargin;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

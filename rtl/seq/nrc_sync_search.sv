@@ -11,37 +11,37 @@ module nrc_sync_search
     parameter int unsigned OffsetWidth   = WinWidth + 1,
     parameter int unsigned DistanceWidth = 8
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // detector word and its position
-    input  logic                           in_valid_i,
-    input  det_word_t                      in_i,
-    input  bit_index_t                     position_i,
-    input  bit_index_t                     nco_count_i,
-    input  logic       [     TagWidth-1:0] tag_i,
+    input  logic                                             in_valid_i,
+    input  det_word_t                                        in_i,
+    input  nrc_framer_pkg::frame_index_t                     position_i,
+    input  nrc_framer_pkg::frame_index_t                     nco_count_i,
+    input  logic                         [     TagWidth-1:0] tag_i,
     // attempt that owns the word
-    input  logic       [    SyncWidth-1:0] pattern_i,
-    input  logic       [              5:0] length_i,
-    input  logic       [              5:0] tolerance_i,
-    input  bit_index_t                     start_i,
-    input  logic                           found_known_i,
-    input  bit_index_t                     found_i,
-    input  logic       [  OffsetWidth-1:0] data_lo_i,
-    input  logic       [  OffsetWidth-1:0] data_hi_i,
-    input  logic                           end_known_i,
-    input  bit_index_t                     end_i,
-    input  logic                           lock_known_i,
-    input  bit_index_t                     lock_i,
+    input  logic                         [    SyncWidth-1:0] pattern_i,
+    input  logic                         [              5:0] length_i,
+    input  logic                         [              5:0] tolerance_i,
+    input  nrc_framer_pkg::frame_index_t                     start_i,
+    input  logic                                             found_known_i,
+    input  nrc_framer_pkg::frame_index_t                     found_i,
+    input  logic                         [  OffsetWidth-1:0] data_lo_i,
+    input  logic                         [  OffsetWidth-1:0] data_hi_i,
+    input  logic                                             end_known_i,
+    input  nrc_framer_pkg::frame_index_t                     end_i,
+    input  logic                                             lock_known_i,
+    input  nrc_framer_pkg::frame_index_t                     lock_i,
     // same word two cycles later
-    output logic                           out_valid_o,
-    output det_word_t                      out_o,
-    output bit_index_t                     position_o,
-    output logic       [     TagWidth-1:0] tag_o,
-    output logic       [        Lanes-1:0] mark_end_o,
-    output logic                           window_closed_o,
-    output logic       [DistanceWidth-1:0] end_distance_o,
-    output logic       [DistanceWidth-1:0] lock_distance_o,
-    output logic       [DistanceWidth-1:0] nco_distance_o
+    output logic                                             out_valid_o,
+    output det_word_t                                        out_o,
+    output nrc_framer_pkg::frame_index_t                     position_o,
+    output logic                         [     TagWidth-1:0] tag_o,
+    output logic                         [        Lanes-1:0] mark_end_o,
+    output logic                                             window_closed_o,
+    output logic                         [DistanceWidth-1:0] end_distance_o,
+    output logic                         [DistanceWidth-1:0] lock_distance_o,
+    output logic                         [DistanceWidth-1:0] nco_distance_o
 );
 
   localparam int unsigned HistoryWidth = SyncWidth - 1;
@@ -63,9 +63,9 @@ module nrc_sync_search
   endfunction
 
   // Large offsets only need to stay beyond every window bound
-  function automatic logic signed [RelWidth-1:0] clamp_offset(bit_index_t diff);
-    logic signed [IndexWidth-1:0] value;
-    value = signed'(diff);
+  function automatic logic signed [RelWidth-1:0] clamp_offset(nrc_framer_pkg::frame_index_t diff);
+    int value;
+    value = int'(signed'(diff));
     if (value > RelLimit) begin
       return RelWidth'(RelLimit);
     end else if (value < -RelLimit) begin
@@ -74,9 +74,9 @@ module nrc_sync_search
     return value[RelWidth-1:0];
   endfunction
 
-  function automatic logic [DistanceWidth-1:0] clamp_distance(bit_index_t diff);
-    logic signed [IndexWidth-1:0] value;
-    value = signed'(diff);
+  function automatic logic [DistanceWidth-1:0] clamp_distance(nrc_framer_pkg::frame_index_t diff);
+    int value;
+    value = int'(signed'(diff));
     if (value <= 0) begin
       return '0;
     end else if (value >= DistanceMax) begin
@@ -122,20 +122,20 @@ module nrc_sync_search
     end
   end
 
-  logic                                                             a_valid_q;
-  det_word_t                                                        a_word_q;
-  bit_index_t                                                       a_position_q;
-  logic        [     TagWidth-1:0]                                  a_tag_q;
-  logic        [        Lanes-1:0][Groups-1:0][GroupCountWidth-1:0] a_counts_q;
-  logic        [              5:0]                                  a_tolerance_q;
-  logic signed [     RelWidth-1:0]                                  a_offset_q;
-  logic signed [     RelWidth-1:0]                                  a_found_q;
-  logic        [              5:0]                                  a_length_q;
-  logic        [  OffsetWidth-1:0]                                  a_data_lo_q;
-  logic        [  OffsetWidth-1:0]                                  a_data_hi_q;
-  logic        [DistanceWidth-1:0]                                  a_end_q;
-  logic        [DistanceWidth-1:0]                                  a_lock_q;
-  logic        [DistanceWidth-1:0]                                  a_nco_q;
+  logic                                                                              a_valid_q;
+  det_word_t                                                                         a_word_q;
+  nrc_framer_pkg::frame_index_t                                                      a_position_q;
+  logic                         [     TagWidth-1:0]                                  a_tag_q;
+  logic                         [        Lanes-1:0][Groups-1:0][GroupCountWidth-1:0] a_counts_q;
+  logic                         [              5:0]                                  a_tolerance_q;
+  logic signed                  [     RelWidth-1:0]                                  a_offset_q;
+  logic signed                  [     RelWidth-1:0]                                  a_found_q;
+  logic                         [              5:0]                                  a_length_q;
+  logic                         [  OffsetWidth-1:0]                                  a_data_lo_q;
+  logic                         [  OffsetWidth-1:0]                                  a_data_hi_q;
+  logic                         [DistanceWidth-1:0]                                  a_end_q;
+  logic                         [DistanceWidth-1:0]                                  a_lock_q;
+  logic                         [DistanceWidth-1:0]                                  a_nco_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +217,6 @@ module nrc_sync_search
   // Assertions
   // ===========================================================================
   `NRC_ASSERT(PositionAdvancesByWord_A, position_i == $past(position_i) + ($past(in_valid_i)
-              ? 32'(Lanes) : 32'd0))
+              ? nrc_framer_pkg::FrameIndexWidth'(Lanes) : nrc_framer_pkg::FrameIndexWidth'(0)))
 
 endmodule
