@@ -157,7 +157,8 @@ module nrc_acq_front
           pre_thresh: cfg_i.zone_pre_thresh,
           tone_target: cfg_i.zone_tone_target
       };
-  assign zone_change = fields_seen_q && (zone_fields != zone_fields_q);
+  // The first cycle out of reset counts as a change
+  assign zone_change = !fields_seen_q || (zone_fields != zone_fields_q);
   assign zone_hold = zone_change || (|zone_change_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -515,11 +516,12 @@ module nrc_acq_front
   // ---------------------------------------------------------------------------
   // Starts come at least EntrySpacing words apart and the delay line holds at
   // most DelayMax words, so two starts can wait for the slot side at once.
-  logic     older_valid_q;
-  attempt_t older_q;
-  logic     newer_valid_q;
-  logic     slot_takes;
-  logic     same_cycle;
+  logic                          older_valid_q;
+  attempt_t                      older_q;
+  logic     [AttemptIdWidth-1:0] older_id_q;
+  logic                          newer_valid_q;
+  logic                          slot_takes;
+  logic                          same_cycle;
 
   assign slot_takes = slot_start_i && (older_valid_q || newer_valid_q);
   assign same_cycle = start && slot_start_i && (slot_attempt_i == tag_o.attempt);
@@ -528,11 +530,13 @@ module nrc_acq_front
     if (!rst_ni) begin
       older_valid_q <= 1'b0;
       older_q       <= '0;
+      older_id_q    <= '0;
       newer_valid_q <= 1'b0;
     end else begin
       if (start && !same_cycle && newer_valid_q && !(slot_takes && !older_valid_q)) begin
         older_valid_q <= 1'b1;
         older_q       <= attempt_q_settings;
+        older_id_q    <= attempt_q;
       end else if (slot_takes && older_valid_q) begin
         older_valid_q <= 1'b0;
       end
@@ -805,6 +809,10 @@ module nrc_acq_front
               !(flight_push && (flight_count_q == FlightCountWidth'(FlightLimit)) && !flight_pop))
   `NRC_ASSERT(HandOffNeverOverfills_A,
               !(start && !same_cycle && older_valid_q && newer_valid_q && !slot_takes))
+  `NRC_ASSERT(SlotTakesOlderFirst_A,
+              !(slot_start_i && older_valid_q) || (slot_attempt_i == older_id_q))
+  `NRC_ASSERT(SlotTakesNewer_A,
+              !(slot_start_i && !older_valid_q && newer_valid_q) || (slot_attempt_i == attempt_q))
   `NRC_ASSERT(SlotTakesPendingOnly_A, !slot_start_i || older_valid_q || newer_valid_q || same_cycle)
 
 endmodule
