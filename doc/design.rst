@@ -115,7 +115,9 @@ from the register file's flops. The attempts in flight are counted by a
 FIFO of eight 8-bit expiry words, written at the first read-gate low after
 each start and popped when a free-running word counter reaches the entry.
 A start needs fewer than eight entries, so the framer's eight records
-always have room.
+always have room. A 20-bit counter of words since the start cuts an
+attempt that is still open after 2^19 words, and the cut travels in the
+word tag so that the slot part ends the attempt on the same word.
 
 The slot part takes a start's settings from the search part when the start
 reaches its slot. Starts are at least eight words apart and the delay line
@@ -210,7 +212,10 @@ lies beyond bit *X* when ``nco_count_i`` has passed ``X + 16`` and no end
 event with an index at or below *X* is queued. It hands at most one beat per
 cycle to the skid buffer and never waits. It keeps eight attempt records,
 one for each attempt that the search part lets be in flight, and an
-assertion checks that a start event never finds all of them in use.
+assertion checks that a start event never finds all of them in use. Its
+indices, its stream position and its copy of the NCO count are 24 bits
+wide. Every comparison takes the difference of two indices as a signed
+24-bit value, which is exact because an attempt spans fewer than 2^23 bits.
 
 Skid buffer
 -----------
