@@ -985,7 +985,11 @@ comes after the gate event. The events of an attempt (start, preamble
 found, suspend, resume, a second preamble found, loss of lock and end) are
 passed to the framer through an in-order queue of 16 events, and the framer
 judges them by bit index when those bits reach it. The queue has room when
-seven entries are free, room for every event one attempt can push. In
+seven entries are free, room for every event one attempt can push, or four
+entries for an attempt that cannot split (``SPLIT_BITS`` zero or at least
+``SECTOR_BITS``). With starts eight words apart and the framer taking
+events as they come, attempts that cannot split always find room after
+each other. In
 preset mode the found index of an attempt is its start index ``B``, and that
 of a resume is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the
 loop unchanged, and loads ``A`` as section `Starts and the held frequency`_
