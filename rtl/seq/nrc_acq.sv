@@ -63,6 +63,8 @@ module nrc_acq
   // Search on captured words
   // ===========================================================================
   logic                        room;
+  logic                        room_plain;
+  logic                        front_split;
   logic                        front_start;
   logic                        slot_start;
   attempt_t                    attempt;
@@ -77,6 +79,7 @@ module nrc_acq
       .xd_word_i       (xd_word_i),
       .cfg_i           (cfg_i),
       .room_i          (room),
+      .room_plain_i    (room_plain),
       .taps_i          (taps_i),
       .delay_i         (delay_i),
       .slot_start_i    (slot_start),
@@ -86,6 +89,7 @@ module nrc_acq
       .packet_done_i   (packet_done_i),
       .packet_bad_i    (packet_bad_i),
       .start_o         (front_start),
+      .start_split_o   (front_split),
       .tag_o           (tag_o),
       .attempt_o       (attempt),
       .vga_load_o      (vga_load_o),
@@ -114,10 +118,12 @@ module nrc_acq
       .cfg_i           (cfg_i),
       .attempt_i       (attempt),
       .front_start_i   (front_start),
+      .front_split_i   (front_split),
       .outcome_i       (outcome),
       .fit_i           (fit),
       .event_count_i   (event_count),
       .room_o          (room),
+      .room_plain_o    (room_plain),
       .push_count_o    (push_count),
       .event_o         (events),
       .loop_o          (loop_o),

@@ -18,8 +18,9 @@ module nrc_acq_front
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // room for a whole attempt in the event queue
+    // room for a whole attempt in the event queue, and for one that cannot split
     input  logic                             room_i,
+    input  logic                             room_plain_i,
     // live equalizer taps
     input  tap_t        [          Taps-1:0] taps_i,
     // delay in use and the slot side taking a start
@@ -34,6 +35,7 @@ module nrc_acq_front
     input  logic                             packet_bad_i,
     // start on word w, the tag of every word and the settings for the slot side
     output logic                             start_o,
+    output logic                             start_split_o,
     output word_tag_t                        tag_o,
     output attempt_t                         attempt_o,
     // gain
@@ -286,8 +288,11 @@ module nrc_acq_front
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
 
   // A read-gate fall ends any attempt, so a start needs only the armed flag
-  assign start = armed_q && sb_i.read_gate && !servo_high && room_i && spaced && !zone_hold &&
-                 !flight_full;
+  logic start_split;
+
+  assign start_split = (cfg_i.split_bits != '0) && (cfg_i.split_bits < cfg_i.sector_bits);
+  assign start = armed_q && sb_i.read_gate && !servo_high && (start_split ? room_i : room_plain_i) &&
+                 spaced && !zone_hold && !flight_full;
   assign fresh = cfg_i.preset_on_read || !freq_valid_q;
 
   always_comb begin
@@ -550,6 +555,7 @@ module nrc_acq_front
   end
 
   assign start_o = start;
+  assign start_split_o = start_split;
   assign attempt_o = older_valid_q ? older_q : newer_valid_q ? attempt_q_settings : attempt_live;
   assign vga_load_o = start && fresh;
 

@@ -13,6 +13,7 @@ package nrc_acq_pkg;
   localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
   localparam int unsigned EventPushWidth = $clog2(EventPorts + 1);
   localparam int unsigned AttemptEvents = 7;  // start, two finds, suspend, resume, lock, end
+  localparam int unsigned PlainEvents = 4;  // start, find, lock, end of an attempt that cannot split
   localparam int unsigned LoadLead = 12;  // slots from a window's last word to its load
   localparam int unsigned GainLead = 7;  // cycles from a word's slot to its loop gain stage
   localparam int unsigned EntrySpacing = 8;  // words between starts or resumes

@@ -22,12 +22,14 @@ module nrc_acq_slot
     // settings of the attempt the slot side starts next, and a start in front
     input  attempt_t                          attempt_i,
     input  logic                              front_start_i,
+    input  logic                              front_split_i,
     // search outcome and fit of the load slot
     input  outcome_t                          outcome_i,
     input  fit_result_t                       fit_i,
     // event queue
     input  logic        [EventCountWidth-1:0] event_count_i,
     output logic                              room_o,
+    output logic                              room_plain_o,
     output logic        [ EventPushWidth-1:0] push_count_o,
     output seq_event_t  [     EventPorts-1:0] event_o,
     // NCO
@@ -251,23 +253,30 @@ module nrc_acq_slot
   // ===========================================================================
   // Event queue room
   // ===========================================================================
-  // Each start in front reserves room for a whole attempt. An attempt that
-  // ends gives back what it did not use.
+  // Each start in front reserves room for a whole attempt, and an attempt
+  // that cannot split needs room for fewer events. An attempt that ends
+  // gives back what it did not use.
   logic [ReserveWidth-1:0] reserved_q;
   logic [ PushedWidth-1:0] pushed_q;
+  logic [ PushedWidth-1:0] budget_q;
   logic [ReserveWidth-1:0] release_count;
+  logic [ReserveWidth-1:0] front_budget;
 
-  assign release_count = close ? ReserveWidth'(AttemptEvents) - ReserveWidth'(pushed_q) - 1'b1 : '0;
+  assign front_budget  = front_split_i ? ReserveWidth'(AttemptEvents) : ReserveWidth'(PlainEvents);
+  assign release_count = close ? ReserveWidth'(budget_q) - ReserveWidth'(pushed_q) - 1'b1 : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
       pushed_q   <= '0;
+      budget_q   <= PushedWidth'(AttemptEvents);
     end else begin
-      reserved_q <= reserved_q + (front_start_i ? ReserveWidth'(AttemptEvents) : '0) -
+      reserved_q <= reserved_q + (front_start_i ? front_budget : '0) -
                     ReserveWidth'(push_count_o) - release_count;
       if (begin_attempt) begin
         pushed_q <= PushedWidth'(push_count_o) - PushedWidth'(close);
+        budget_q <= (attempt_i.split_bits != '0) && (attempt_i.split_bits < attempt_i.sector_bits) ?
+                    PushedWidth'(AttemptEvents) : PushedWidth'(PlainEvents);
       end else if (close) begin
         pushed_q <= '0;
       end else begin
@@ -278,6 +287,8 @@ module nrc_acq_slot
 
   assign room_o = (ReserveWidth'(event_count_i) + reserved_q) <=
                   ReserveWidth'(EventDepth - AttemptEvents);
+  assign room_plain_o = (ReserveWidth'(event_count_i) + reserved_q) <=
+                        ReserveWidth'(EventDepth - PlainEvents);
 
   // ===========================================================================
   // Loads, base step and integrator
@@ -483,12 +494,16 @@ module nrc_acq_slot
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic [Candidates-1:0] want_count;
+  logic [  Candidates-1:0] want_count;
+
+  logic [ReserveWidth-1:0] pushed_total;
 
   assign want_count = Candidates'(want[0]) + Candidates'(want[1]) + Candidates'(want[2]) +
                       Candidates'(want[3]);
+  assign pushed_total = ReserveWidth'(pushed_q) + ReserveWidth'(push_count_o);
 
   `NRC_ASSERT(EventsFitPorts_A, want_count <= Candidates'(EventPorts))
+  `NRC_ASSERT(AttemptWithinBudget_A, begin_attempt || (pushed_total <= ReserveWidth'(budget_q)))
   `NRC_ASSERT(QueueNeverOverfills_A,
               (ReserveWidth'(event_count_i) + reserved_q) <= ReserveWidth'(EventDepth))
   `NRC_ASSERT(LoadStepStable_A, nco_load_o |-> $stable(nco_step_o))
