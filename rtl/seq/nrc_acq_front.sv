@@ -272,6 +272,7 @@ module nrc_acq_front
   logic                             flight_full;
   logic                             cut;
   logic                             end_low;
+  logic                             start_split;
   logic                             start;
   logic                             resume;
   logic                             fresh;
@@ -288,8 +289,6 @@ module nrc_acq_front
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
 
   // A read-gate fall ends any attempt, so a start needs only the armed flag
-  logic start_split;
-
   assign start_split = (cfg_i.split_bits != '0) && (cfg_i.split_bits < cfg_i.sector_bits);
   assign start = armed_q && sb_i.read_gate && !servo_high && (start_split ? room_i : room_plain_i) &&
                  spaced && !zone_hold && !flight_full;
