@@ -956,8 +956,9 @@ An attempt starts on word *w* when all of the following hold:
 * the read gate has been seen low since the previous attempt started (or
   since reset),
 * *w* is at least eight words after the previous start or resume word,
-* neither CTRL.ZONE, PHASE_PRESET nor any field of the selected zone
-  changed at the capture edge of word *w*, *w* - 1 or *w* - 2,
+* neither CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS nor any field
+  of the selected zone changed at the capture edge of word *w*, *w* - 1 or
+  *w* - 2,
 * fewer than eight attempts are counted as recently ended (section
   `Attempts in flight`_),
 * the event queue has room.
@@ -1041,8 +1042,9 @@ section `Loop filter and NCO step`_ throughout.
    * - Write applied
      - Effect
    * - At or before the capture edge of the start word
-     - Used by the attempt. A change of CTRL.ZONE, of PHASE_PRESET or of
-       a field of the selected zone holds the start for three words
+     - Used by the attempt. A change of CTRL.ZONE, PHASE_PRESET,
+       SECTOR_BITS, SPLIT_BITS or a field of the selected zone holds the
+       start for three words
    * - After the start word, during the attempt, its wedge or its resume
      - Used from the next start on. A change of CTRL.ZONE clears the
        frequency-valid flag at once, and the VGA code follows CTRL.ZONE
