@@ -118,7 +118,8 @@ module nrc_acq_front
   // The load step and preset phase reach their registers two cycles after a
   // write, and the NCO needs the load step stable for the cycle before a
   // start without delay. A start therefore waits out the word of a change
-  // and the two words after it.
+  // and the two words after it. The split test of a start then reads the
+  // registered sector fields, which keeps its comparator off the start path.
   localparam int unsigned HoldWords = 3;
 
   typedef struct packed {
@@ -135,6 +136,8 @@ module nrc_acq_front
     loop_gain_t               trk_gain;
     logic [MagWidth-1:0]      pre_thresh;
     logic [MagWidth-1:0]      tone_target;
+    logic [SectorWidth-1:0]   sector_bits;
+    logic [SectorWidth-1:0]   split_bits;
   } zone_fields_t;
 
   zone_fields_t                 zone_fields;
@@ -157,7 +160,9 @@ module nrc_acq_front
           acq_gain: cfg_i.zone_acq_gain,
           trk_gain: cfg_i.zone_trk_gain,
           pre_thresh: cfg_i.zone_pre_thresh,
-          tone_target: cfg_i.zone_tone_target
+          tone_target: cfg_i.zone_tone_target,
+          sector_bits: cfg_i.sector_bits,
+          split_bits: cfg_i.split_bits
       };
   // The first cycle out of reset counts as a change
   assign zone_change = !fields_seen_q || (zone_fields != zone_fields_q);
@@ -289,7 +294,8 @@ module nrc_acq_front
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
 
   // A read-gate fall ends any attempt, so a start needs only the armed flag
-  assign start_split = (cfg_i.split_bits != '0) && (cfg_i.split_bits < cfg_i.sector_bits);
+  assign start_split = (zone_fields_q.split_bits != '0) &&
+                       (zone_fields_q.split_bits < zone_fields_q.sector_bits);
   assign start = armed_q && sb_i.read_gate && !servo_high && (start_split ? room_i : room_plain_i) &&
                  spaced && !zone_hold && !flight_full;
   assign fresh = cfg_i.preset_on_read || !freq_valid_q;
