@@ -109,9 +109,13 @@ suspend, resume, loss of lock, end).
 The search part also applies the start holds of the specification. A
 counter of words since the last start or resume enforces the eight-word
 spacing, and a three-stage record of zone-field changes holds a start for
-the word of a change and the two words after it. The zone fields, CTRL.ZONE
-and PHASE_PRESET are compared with their values of the previous cycle,
-from the register file's flops. The attempts in flight are counted by a
+the word of a change and the two words after it. The zone fields, CTRL.ZONE,
+PHASE_PRESET, SECTOR_BITS and SPLIT_BITS are compared with their values of
+the previous cycle, from the register file's flops. The split test that
+chooses between the four-entry and the seven-entry queue reservation reads
+the registered sector fields, which the hold makes exact, so that its
+magnitude compare stays off the start path. The equality compare itself
+remains in series with the start and the correlator's first lane phases. The attempts in flight are counted by a
 FIFO of eight 8-bit expiry words, written at the first read-gate low after
 each start and popped when a free-running word counter reaches the entry.
 A start needs fewer than eight entries, so the framer's eight records
