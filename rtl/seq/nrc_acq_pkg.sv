@@ -13,12 +13,19 @@ package nrc_acq_pkg;
   localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
   localparam int unsigned EventPushWidth = $clog2(EventPorts + 1);
   localparam int unsigned AttemptEvents = 7;  // start, two finds, suspend, resume, lock, end
+  localparam int unsigned PlainEvents = 4;  // start, find, lock, end of an attempt that cannot split
   localparam int unsigned LoadLead = 12;  // slots from a window's last word to its load
   localparam int unsigned GainLead = 7;  // cycles from a word's slot to its loop gain stage
+  localparam int unsigned EntrySpacing = 8;  // words between starts or resumes
+  localparam int unsigned FlightLimit = 8;  // attempts in flight up to the framer
+  localparam int unsigned FlightWords = 128;  // words an attempt counts after its read gate falls
+  localparam int unsigned AttemptWordsLog2 = 19;  // longest attempt, 2^19 words
 
   // carried with each word through the delay line
   typedef struct packed {
     logic                      start;
+    logic                      resume;
+    logic                      cut;      // the attempt reached its length limit
     logic                      fresh;    // the start loads the zone step
     logic                      preset;
     logic [EpochWidth-1:0]     epoch;
