@@ -183,10 +183,15 @@ mutants-draw:
 	$(PYTHON) dv/scripts/mutants.py draw
 
 # ------------------------------------------------------------------------------
-# Detection quality at 2 million bits a point against the floating-point
-# receiver, after make tb_top (outside CI). make -j3 runs the zones together,
-# and BER_ARGS=+preset reads with the preset phase and exact frequency.
+# Acceptance runs after make tb_top (outside CI, which runs short fixed-seed
+# shares of each). make -j3 runs the zones together.
 # ------------------------------------------------------------------------------
+.PHONY: accept-acq
+
+# Detection quality at 2 million bits a point with the closed loops against
+# the floating-point receiver. The ratio counts every delivered data bit, and
+# the log states the failed sectors and their bits beside it, with the rms
+# timing jitter and its limit. BER_ARGS=+preset reads with the preset phase.
 BER_ZONES  ?= 0 7 15
 BER_BITS   ?= 2000000
 BER_SEED   ?= 1
@@ -200,8 +205,27 @@ accept-ber-z%:
 	$(BUILD)/sim/tb_top/Vtb_top +test=ber_point +seed=$(BER_SEED) +zone=$* \
 	    +ber_bits=$(BER_BITS) +ber_dir=$(BUILD)/ber +max_cycles=20000000 $(BER_ARGS) \
 	    > $(BER_LOG) 2>&1; \
-	grep -E "^(BER fixed|BER .* short|lost|PASS|FAIL|JITTER|TEST)" $(BER_LOG); \
+	grep -E "^(BER fixed|BER failed|BER delivered|PASS|FAIL|JITTER|TEST)" $(BER_LOG); \
 	grep -q "TEST PASSED ber_point" $(BER_LOG)
+
+# Acquisition at 26 dB, ACQ_COUNT attempts a zone, failing on any failed
+# attempt, with the 20 dB figures of ACQ_LOW_COUNT attempts reported beside
+# them and never failing the run
+ACQ_ZONES     ?= 0 7 15
+ACQ_COUNT     ?= 1000
+ACQ_LOW_COUNT ?= 1000
+ACQ_SEED      ?= 1
+ACQ_LOG        = $(BUILD)/acq/accept_z$*_n$(ACQ_COUNT).log
+
+accept-acq: $(addprefix accept-acq-z,$(ACQ_ZONES))
+
+accept-acq-z%:
+	@mkdir -p $(BUILD)/acq
+	$(BUILD)/sim/tb_top/Vtb_top +test=acq_stats +seed=$(ACQ_SEED) +acq_zone=$* \
+	    +acq_count=$(ACQ_COUNT) +low_count=$(ACQ_LOW_COUNT) +max_cycles=200000000 \
+	    > $(ACQ_LOG) 2>&1; \
+	grep -E "^(ACQ_STATS|EXPLAIN|TEST)" $(ACQ_LOG); \
+	grep -q "TEST PASSED acq_stats" $(ACQ_LOG)
 
 # ------------------------------------------------------------------------------
 # Use case one over many random sectors at 26 dB, after make tb_top (outside

@@ -15,10 +15,13 @@ errors is the reference. It prints one line
     BER fixed E1/N float E2/N ratio R
 
 and a verdict. N counts the data bits of the sectors the block framed
-correctly. A sector delivered short (a missed mark or a late false one) or
-whose bits match the written data better at a shifted position (an early
-false mark) is a framing loss, not a detection error, so it is reported
-apart and left out of both counts.
+correctly. A sector delivered short (a missed mark, a late false one or a
+cut attempt) or whose bits match the written data better at a shifted
+position (an early false mark) failed acquisition or framing, which is not a
+detection error, so it is left out of the ratio. Such sectors are reported
+beside it in a SECTORS line with their written, delivered and wrong bits,
+and that line also counts every delivered bit of every sector, at its
+delivered position, for both receivers.
 
 With --breakdown the receiver is run again with one part of the fixed-point
 chain at a time: shorter interpolators, 6-bit samples, the coefficient table,
@@ -377,20 +380,30 @@ def main():
     shifted = [s for s in sectors if len(s.fixed) >= len(s.data) and misframed(s)]
     whole = [s for s in sectors if len(s.fixed) >= len(s.data) and not misframed(s)]
 
-    fixed_errors = bits = 0
-    for sector in whole:
+    for sector in sectors:
         span = slice(sector.data_first, sector.data_first + len(sector.data))
         if not np.array_equal(postcode(sector.nrz, mode)[span], sector.data):
             sys.exit(f"ber_float: sector {sector.index}: written NRZ does not give the data bits")
-        fixed_errors += int(np.count_nonzero(sector.fixed[: len(sector.data)] != sector.data))
-        bits += len(sector.data)
+
+    # every delivered bit, at its delivered position
+    def delivered(sector):
+        return min(len(sector.fixed), len(sector.data))
+
+    def wrong(sector, bits_out):
+        count = delivered(sector)
+        return int(np.count_nonzero(bits_out[:count] != sector.data[:count]))
+
+    fixed_errors = sum(wrong(s, s.fixed) for s in whole)
+    bits = sum(len(s.data) for s in whole)
+    all_fixed = sum(wrong(s, s.fixed) for s in sectors)
+    all_bits = sum(delivered(s) for s in sectors)
 
     # each design equalizes every sector, then detects them together
     results = []
     for label, noise_snr in (("design SNR", design_snr), ("record SNR", snr)):
         designs = {}
         rows = []
-        for sector in whole:
+        for sector in sectors:
             if sector.spb not in designs:
                 sigma = amplitude / 10.0 ** (noise_snr / 20.0) * math.sqrt(sector.spb)
                 designs[sector.spb] = mmse_taps(target, unit, density, phase, amplitude, sigma, sector.spb)
@@ -399,25 +412,36 @@ def main():
             aligned = np.zeros(len(z))
             aligned[: len(z) - delay] = z[delay:]
             rows.append(aligned)
-        errors = 0
-        if rows:
-            decided = viterbi(np.array(rows), target, unit)
-            for sector, nrz_float in zip(whole, decided):
-                span = slice(sector.data_first, sector.data_first + len(sector.data))
-                errors += int(np.count_nonzero(postcode(nrz_float, mode)[span] != sector.data))
-        taps, delay, mse = designs[whole[0].spb] if whole else (np.zeros(TAPS), 0, 0.0)
+        decided = viterbi(np.array(rows), target, unit)
+        errors = every = 0
+        for sector, nrz_float in zip(sectors, decided):
+            first = sector.data_first
+            count = wrong(sector, postcode(nrz_float, mode)[first:first + len(sector.data)])
+            every += count
+            if any(sector is w for w in whole):
+                errors += count
+        taps, delay, mse = designs[sectors[0].spb]
         print(f"float taps at {label} {noise_snr:g} dB: {' '.join(f'{t:.3f}' for t in taps)}"
               f" delay {delay} mse {mse:.3f} errors {errors}")
-        results.append((errors, taps, delay))
-    float_errors, best_taps, best_delay = min(results, key=lambda r: r[0])
+        results.append((errors, taps, delay, every))
+    float_errors, best_taps, best_delay, all_float = min(results, key=lambda r: r[0])
     if args.breakdown and whole:
         breakdown(whole, header, best_taps, best_delay)
 
-    print(f"lost sectors {len(short) + len(shifted)} of {len(sectors)}: {len(short)} delivered short,"
-          f" {len(shifted)} framed on a false mark")
+    written = sum(len(s.data) for s in sectors)
+    short_written = sum(len(s.data) for s in short)
+    short_delivered = sum(delivered(s) for s in short)
+    shifted_bits = sum(delivered(s) for s in shifted)
+    failed_errors = sum(wrong(s, s.fixed) for s in short + shifted)
+    sectors_line = (f"SECTORS {len(sectors)} failed {len(short) + len(shifted)} short {len(short)}"
+                    f" short_written {short_written} short_delivered {short_delivered}"
+                    f" false_mark {len(shifted)} false_mark_bits {shifted_bits}"
+                    f" failed_errors {failed_errors} written {written} delivered {all_bits}"
+                    f" all_fixed {all_fixed} all_float {all_float}")
+    print(sectors_line)
     if bits == 0:
         passed = False
-        rule = "no sector delivered whole"
+        rule = "no data bit delivered"
         ratio_text = "none"
     elif float_errors > 0:
         ratio = fixed_errors / float_errors
@@ -435,7 +459,7 @@ def main():
     print(verdict)
     if args.result:
         with open(args.result, "w") as handle:
-            handle.write(line + "\n" + verdict + "\n")
+            handle.write(line + "\n" + verdict + "\n" + sectors_line + "\n")
     return 0 if passed else 1
 
 

@@ -57,7 +57,7 @@ class nrc_adapt_test extends nrc_loop_test;
   // Mean square slicer error of the bits of Track words in the model trace,
   // which at the test SNR is the error to the target of the written bits
   function real track_mse(output longint bits);
-    bit  tracking[longint];
+    bit  tracking  [longint];
     real sum = 0.0;
     bits = 0;
     foreach (env.model.word_log[i]) begin
@@ -108,9 +108,9 @@ class nrc_test_lms_converge extends nrc_adapt_test;
 
   virtual task body();
     int     sectors = 6;
-    int     designed [Taps];
-    int     start    [Taps];
-    int     g        [Taps];
+    int     designed    [Taps];
+    int     start       [Taps];
+    int     g           [Taps];
     real    reference;
     real    mse;
     longint bits;
@@ -158,11 +158,11 @@ class nrc_test_lms_converge extends nrc_adapt_test;
       run_counted(plan, errors);
       mse = track_mse(bits);
       read_taps($sformatf("sector %0d", s), g);
-      $display("LMS sector %2d taps%s mse %.3f errors %0d updates %0d", s, taps_text(g), mse, errors,
-               env.model.adapt.updates_landed);
+      $display("LMS sector %2d taps%s mse %.3f errors %0d updates %0d", s, taps_text(g), mse,
+               errors, env.model.adapt.updates_landed);
       if (g[main_tap] != start[main_tap] || g[main_tap+1] != start[main_tap+1])
-        fail_test($sformatf("sector %0d: held taps moved to %0d %0d", s, g[main_tap],
-                            g[main_tap+1]));
+        fail_test($sformatf("sector %0d: held taps moved to %0d %0d", s, g[main_tap], g[main_tap+1]
+                  ));
       if (s == sectors && errors != 0)
         fail_test($sformatf("last sector has %0d bit errors", errors));
     end
@@ -170,8 +170,8 @@ class nrc_test_lms_converge extends nrc_adapt_test;
     $display("LMS final mse %.3f, designed %.3f, limit %.3f", mse, reference, margin * reference);
     if (env.model.adapt.updates_landed == 0) fail_test("no adaptation update landed");
     if (mse > margin * reference)
-      fail_test($sformatf("adapted mse %.3f above %.2f times the designed %.3f", mse, margin,
-                          reference));
+      fail_test($sformatf(
+                "adapted mse %.3f above %.2f times the designed %.3f", mse, margin, reference));
   endtask
 
 endclass
@@ -184,14 +184,14 @@ endclass
 class nrc_test_lms_start_phase extends nrc_adapt_test;
 
   virtual task body();
-    int written[Taps];
-    int g      [Taps];
+    int written   [Taps];
+    int g         [Taps];
     int moved = 0;
     int errors;
 
     snr_db = 30.0;
     setup_loops("eq_epr4_d20.txt");
-    written = eq_case.taps;
+    written  = eq_case.taps;
     main_tap = 4;
     write_eq_ctrl();
     sector_bits = 4096;
@@ -230,7 +230,7 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
 
   nrc_model      candidates[Candidates];
   bit            feeding;
-  nrc_dut_beat_t delivered [$];
+  nrc_dut_beat_t delivered [         $];
 
   // candidates whose taps explain every race read so far
   bit            reads_ok  [Candidates];
@@ -245,7 +245,7 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
       if (!feeding) continue;
       foreach (candidates[k]) begin
         while (candidates[k].words < env.model.words)
-          candidates[k].step(env.vif.adc_data, env.vif.read_gate, env.vif.servo_gate);
+        candidates[k].step(env.vif.adc_data, env.vif.read_gate, env.vif.servo_gate);
       end
       if (env.vif.tvalid && env.vif.tready) begin
         nrc_dut_beat_t beat;
@@ -316,9 +316,9 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
   endfunction
 
   task race_read(int tap);
-    logic [31:0] data;
-    bit          err;
-    longint      first = env.word;
+    logic   [31:0] data;
+    bit            err;
+    longint        first = env.word;
     env.apb.read(12'(nrc_off_eq_tap(tap)), data, err);
     if (err) fail_test($sformatf("race read of EQ_TAP%0d returned PSLVERR", tap));
     judge_read(tap, nrc_sext(data, 10), first, env.word);
@@ -366,10 +366,10 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
       int             value;
       longint         noted;
       longint         finished;
-      int             alive[$];
-      int             lost[$];
+      int             alive    [   $];
+      int             lost     [   $];
       int             errors;
-      int             g[Taps];
+      int             g        [Taps];
 
       if (trial > 0) begin
         env.wait_quiet();
@@ -410,9 +410,19 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
           if (candidates[k].live_tap(i) != 10'(g[i])) taps_equal = 0;
         end
         if ($test$plusargs("race_trace"))
-          $display("RACE candidate %0d: stream %0d (%0d beats, first difference %0d), reads %0d, taps %0d",
-                   k, stream_matches(candidates[k]), candidates[k].beats.size(),
-                   first_difference(candidates[k]), reads_ok[k], taps_equal);
+          $display(
+              "RACE candidate %0d: stream %0d (%0d beats, first difference %0d), reads %0d, taps %0d",
+              k,
+              stream_matches(
+                  candidates[k]
+              ),
+              candidates[k].beats.size(),
+              first_difference(
+                  candidates[k]
+              ),
+              reads_ok[k],
+              taps_equal
+          );
         if (stream_matches(candidates[k]) && reads_ok[k] && taps_equal) begin
           alive.push_back(k);
           lost.push_back(int'(candidates[k].adapt.updates_lost));
@@ -423,23 +433,26 @@ class nrc_test_lms_write_race extends nrc_adapt_test;
         if (k >= env.scoreboard.packets[$].data.size() || env.scoreboard.packets[$].data[k] != plan.data[k])
           errors++;
       end
-      $display("RACE trial %0d: EQ_TAP%0d <= %0d noted at word %0d, access done at word %0d, %0d beats, %0d bit errors",
-               trial, tap, value, noted, finished, delivered.size(), errors);
+      $display(
+          "RACE trial %0d: EQ_TAP%0d <= %0d noted at word %0d, access done at word %0d, %0d beats, %0d bit errors",
+          trial, tap, value, noted, finished, delivered.size(), errors);
       foreach (alive[a]) begin
         string outcome = (lost[a] > 0) ? "won over an update on its edge" : "met no update on its edge";
-        $display("RACE trial %0d: edge %0d matches, write %s", trial, noted + FirstOffset + alive[a],
-                 outcome);
-        offsets[FirstOffset + alive[a]]++;
+        $display("RACE trial %0d: edge %0d matches, write %s", trial,
+                 noted + FirstOffset + alive[a], outcome);
+        offsets[FirstOffset+alive[a]]++;
         if (lost[a] > 0) collided++;
       end
-      if (alive.size() == 0) fail_test($sformatf("trial %0d: no candidate edge matches the DUT", trial));
+      if (alive.size() == 0)
+        fail_test($sformatf("trial %0d: no candidate edge matches the DUT", trial));
       if (noted + FirstOffset + alive[0] > finished)
         fail_test($sformatf("trial %0d: write landed after its access completed", trial));
       feeding = 1'b0;
       env.scoreboard.model_off = 1'b0;
     end
 
-    foreach (offsets[d]) $display("RACE write edge %0d words after the note: %0d trials", d, offsets[d]);
+    foreach (offsets[d])
+      $display("RACE write edge %0d words after the note: %0d trials", d, offsets[d]);
     $display("RACE %0d matching candidates had the write win over an update", collided);
   endtask
 
@@ -471,8 +484,13 @@ class nrc_test_ber_point extends nrc_adapt_test;
         if (cells < 0.0 || cells > real'(plan.writer.nrz.size())) continue;
         error = cell_error(cells);
         if ($test$plusargs("ber_trace") && counted % 128 == 0)
-          $display("BER phase at word %0d: cell %.3f, error %.3f bit, step %0d", entry.word, cells, error,
-                   entry.step);
+          $display(
+              "BER phase at word %0d: cell %.3f, error %.3f bit, step %0d",
+              entry.word,
+              cells,
+              error,
+              entry.step
+          );
         counted++;
         jitter_sum += error;
         jitter_square += error * error;
@@ -489,8 +507,9 @@ class nrc_test_ber_point extends nrc_adapt_test;
       real phase_error;
       real frequency_error;
       load_errors(plan, found[i], load_bit, phase_error, frequency_error);
-      $display("BER sector %0d load %0d: preamble bit %.1f, phase error %.3f bit, step error %.4f %%",
-               index, i, load_bit, phase_error, 100.0 * frequency_error);
+      $display(
+          "BER sector %0d load %0d: preamble bit %.1f, phase error %.3f bit, step error %.4f %%",
+          index, i, load_bit, phase_error, 100.0 * frequency_error);
     end
   endfunction
 
@@ -509,33 +528,95 @@ class nrc_test_ber_point extends nrc_adapt_test;
     $fwrite(file, "\n");
   endfunction
 
-  // Runs the floating-point receiver on the record. The script also drops
-  // sectors framed on a false mark, so its fixed count is at most the one
-  // kept here over the sectors delivered whole.
-  task run_reference(string record, longint fixed_errors, longint bits);
+  // Runs the floating-point receiver on the record. Its ratio leaves out the
+  // sectors that failed acquisition or framing, which are reported beside it.
+  // Both sides count every delivered data bit of every sector and the
+  // sectors delivered short, so those totals must be equal.
+  task run_reference(string record, longint fixed_errors, longint bits, int short_sectors,
+                     longint short_written);
     string  result = {record, ".result"};
     string  line;
     string  verdict;
+    string  sectors_line;
     int     file;
     int     status;
     longint script_fixed;
     longint script_bits;
     longint float_errors;
+    int     script_sectors;
+    int     script_failed;
+    int     script_short;
+    longint script_short_written;
+    longint script_short_delivered;
+    int     false_marks;
+    longint false_mark_bits;
+    longint failed_errors;
+    longint script_written;
+    longint script_delivered;
+    longint all_fixed;
+    longint all_float;
 
     status = $system($sformatf("python3 dv/scripts/ber_float.py %s --result %s", record, result));
-    file = $fopen(result, "r");
+    file   = $fopen(result, "r");
     if (file == 0) fail_test($sformatf("ber_float.py gave no result (status %0d)", status));
     void'($fgets(line, file));
     void'($fgets(verdict, file));
+    void'($fgets(sectors_line, file));
     $fclose(file);
     $display("%s", line.substr(0, line.len() - 2));
     $display("%s", verdict.substr(0, verdict.len() - 2));
     if ($sscanf(line, "BER fixed %d/%d float %d/", script_fixed, script_bits, float_errors) != 3)
       fail_test("ber_float.py result has no BER line");
-    if (script_fixed > fixed_errors || script_bits > bits)
-      fail_test($sformatf("ber_float.py counts %0d/%0d fixed errors, the testbench %0d/%0d",
-                          script_fixed, script_bits, fixed_errors, bits));
-    if (verdict.substr(0, 3) != "PASS") fail_test({"detection quality: ", line.substr(0, line.len() - 2)});
+    if ($sscanf(
+            sectors_line,
+            "SECTORS %d failed %d short %d short_written %d short_delivered %d false_mark %d false_mark_bits %d failed_errors %d written %d delivered %d all_fixed %d all_float %d",
+            script_sectors,
+            script_failed,
+            script_short,
+            script_short_written,
+            script_short_delivered,
+            false_marks,
+            false_mark_bits,
+            failed_errors,
+            script_written,
+            script_delivered,
+            all_fixed,
+            all_float
+        ) != 12)
+      fail_test("ber_float.py result has no SECTORS line");
+    $display(
+        "BER failed sectors %0d of %0d: %0d delivered short (%0d of their %0d data bits delivered), %0d framed on a false mark (%0d bits), %0d errors in their delivered bits",
+        script_failed, script_sectors, script_short, script_short_delivered, script_short_written,
+        false_marks, false_mark_bits, failed_errors);
+    $display(
+        "BER delivered %0d of %0d written data bits, fixed %0d and float %0d errors over all of them",
+        script_delivered, script_written, all_fixed, all_float);
+    if (all_fixed != fixed_errors || script_delivered != bits)
+      fail_test($sformatf(
+                "ber_float.py counts %0d/%0d delivered errors, the testbench %0d/%0d",
+                all_fixed,
+                script_delivered,
+                fixed_errors,
+                bits
+                ));
+    if (script_fixed > all_fixed || script_bits > script_delivered)
+      fail_test($sformatf(
+                "ber_float.py counts %0d/%0d in framed sectors, more than %0d/%0d in all",
+                script_fixed,
+                script_bits,
+                all_fixed,
+                script_delivered
+                ));
+    if (script_short != short_sectors || script_short_written != short_written)
+      fail_test($sformatf(
+                "ber_float.py finds %0d short sectors of %0d bits, the testbench %0d of %0d",
+                script_short,
+                script_short_written,
+                short_sectors,
+                short_written
+                ));
+    if (verdict.substr(0, 3) != "PASS")
+      fail_test({"detection quality: ", line.substr(0, line.len() - 2)});
   endtask
 
   virtual task body();
@@ -550,6 +631,7 @@ class nrc_test_ber_point extends nrc_adapt_test;
     longint fixed_errors = 0;
     longint bits = 0;
     int     lost = 0;
+    longint lost_written = 0;
     bit     preset = $test$plusargs("preset");
     real    rms;
     real    mean;
@@ -588,7 +670,7 @@ class nrc_test_ber_point extends nrc_adapt_test;
     void'($system($sformatf("mkdir -p %s", directory)));
     suffix = preset ? "_preset" : "";
     record = $sformatf("%s/ber_z%0d_s%0d%s.txt", directory, point_zone, seed, suffix);
-    file = $fopen(record, "w");
+    file   = $fopen(record, "w");
     if (file == 0) fail_test($sformatf("cannot write %s", record));
     $fwrite(file, "channel target %0d,%0d,%0d,%0d unit %0d density %.4f amplitude %.4f",
             eq_case.target[0], eq_case.target[1], eq_case.target[2], eq_case.target[3],
@@ -604,21 +686,27 @@ class nrc_test_ber_point extends nrc_adapt_test;
     for (int s = 0; s < sectors; s++) begin
       nrc_sector_plan plan;
       int             errors;
-      plan = preset ? new_plan(ExpectAny) : loop_plan(ExpectAny, random_offset(offset_limit),
-                                                      random_offset(8.0));
+      plan = preset ? new_plan(ExpectAny) :
+          loop_plan(ExpectAny, random_offset(offset_limit), random_offset(8.0));
       plan.writer = new_writer(sector_bits);
       env.wait_quiet();
-      if (adapt_enable && !$test$plusargs("no_write_back")) write_back_taps($sformatf("sector %0d", s));
+      if (adapt_enable && !$test$plusargs("no_write_back"))
+        write_back_taps($sformatf("sector %0d", s));
       env.model.word_log.delete();
       env.source.afe.recorded.delete();
       env.source.afe.record_on = 1'b1;
       run_counted(plan, errors);
       env.source.afe.record_on = 1'b0;
-      if (env.scoreboard.packets[$].data.size() < plan.data.size()) begin
-        lost++;
-      end else begin
-        fixed_errors += errors;
-        bits += plan.data.size();
+      begin
+        nrc_packet packet = env.scoreboard.packets[$];
+        int        delivered = packet.data.size();
+        if (delivered > plan.data.size()) delivered = plan.data.size();
+        for (int k = 0; k < delivered; k++) fixed_errors += packet.data[k] != plan.data[k];
+        bits += delivered;
+        if (delivered < plan.data.size()) begin
+          lost++;
+          lost_written += plan.data.size();
+        end
       end
       if (!preset) add_jitter(plan);
       if (!preset && $test$plusargs("ber_trace")) report_loads(s, plan);
@@ -634,12 +722,11 @@ class nrc_test_ber_point extends nrc_adapt_test;
 
     if (jitter_bits > 0) begin
       mean = jitter_sum / real'(jitter_bits);
-      rms = $sqrt(jitter_square / real'(jitter_bits));
-      $display("JITTER zone %0d: rms %.4f bit, mean %.4f bit, over %0d Track bits", point_zone, rms, mean,
-               jitter_bits);
+      rms  = $sqrt(jitter_square / real'(jitter_bits));
+      $display("JITTER zone %0d: rms %.4f bit (limit %.2f), mean %.4f bit, over %0d Track bits",
+               point_zone, rms, jitter_limit, mean, jitter_bits);
     end
-    $display("BER %0d of %0d sectors delivered short", lost, sectors);
-    run_reference(record, fixed_errors, bits);
+    run_reference(record, fixed_errors, bits, lost, lost_written);
     if (!preset && jitter_bits == 0) fail_test("no Track bit to measure the timing error on");
     if (jitter_bits > 0 && rms > jitter_limit)
       fail_test($sformatf("rms timing error %.4f bit above %.2f", rms, jitter_limit));
@@ -651,9 +738,9 @@ endclass
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_ber_test(string name);
-  nrc_test_lms_converge   lms_converge;
-  nrc_test_lms_write_race lms_write_race;
-  nrc_test_ber_point      ber_point;
+  nrc_test_lms_converge    lms_converge;
+  nrc_test_lms_write_race  lms_write_race;
+  nrc_test_ber_point       ber_point;
   nrc_test_lms_start_phase lms_start_phase;
   case (name)
     "lms_converge": begin
