@@ -130,7 +130,8 @@ class nrc_test_regs_basic extends nrc_test_base;
       if (!is_mapped(addr)) unmapped.push_back(addr);
     end
     if (unmapped.size() + addrs.size() != 1024)
-      fail_test($sformatf("%0d unmapped words beside %0d registers", unmapped.size(), addrs.size()));
+      fail_test($sformatf("%0d unmapped words beside %0d registers", unmapped.size(), addrs.size()
+                ));
     foreach (unmapped[i]) begin
       expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
       expect_error(1'b1, unmapped[i], 4'hF, "unmapped");
@@ -423,14 +424,14 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
   // pclk_i rise following the core's exit from reset must succeed, and the
   // write in the cycle after the first good poll must land.
   task short_pulse(int width, int phase);
-    string       what = $sformatf("%0d-cycle pulse at %0d/8", width, phase);
-    time         left_reset;
-    time         deadline;
-    logic [31:0] data;
-    logic [31:0] value = 32'($urandom) & 32'h3FF;
-    bit          err;
-    int          polls = 0;
-    bit          watched = 1'b0;
+    string        what = $sformatf("%0d-cycle pulse at %0d/8", width, phase);
+    time          left_reset;
+    time          deadline;
+    logic  [31:0] data;
+    logic  [31:0] value = 32'($urandom) & 32'h3FF;
+    bit           err;
+    int           polls = 0;
+    bit           watched = 1'b0;
 
     env.wait_quiet();
     program_datapath();
@@ -457,7 +458,7 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     env.scoreboard.packets.delete();
     env.core_reset_release_now();
     left_reset = clk_origin + (($time - clk_origin) / clk_period + 2) * clk_period;
-    deadline = left_reset + 6 * pclk_period;
+    deadline   = left_reset + 6 * pclk_period;
 
     @(negedge env.vif.pclk);
     forever begin
@@ -521,7 +522,7 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     #1377ps;
     env.core_reset_assert();
     fall_time = $time;
-    watched = 1'b0;
+    watched   = 1'b0;
     fork
       begin
         watch_core_reset("rst_ni in mid-traffic");
@@ -634,18 +635,18 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
     time         end_time;
   } access_t;
 
-  time         pclk_period;
-  int unsigned spare;
-  logic [ 7:0] vga_code;
+  time               pclk_period;
+  int unsigned       spare;
+  logic        [7:0] vga_code;
 
   // traffic and the windows in which preset_ni acted
-  bit          traffic_on;
-  bit          traffic_paused;
-  bit          traffic_busy;
-  bit          own_busy;
-  access_t     accesses       [$];
-  time         falls          [$];
-  time         settles        [$];
+  bit                traffic_on;
+  bit                traffic_paused;
+  bit                traffic_busy;
+  bit                own_busy;
+  access_t           accesses       [$];
+  time               falls          [$];
+  time               settles        [$];
 
   function logic [31:0] fresh_step();
     return 32'h0040_0000 | (32'($urandom) & 32'h003F_FFFF);
@@ -667,7 +668,7 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
   // Reads of fixed registers and writes of fresh steps to an unused zone,
   // back to back
   task traffic();
-    int unsigned reads[4];
+    int unsigned reads    [4];
     int          turn = 0;
     reads = '{nrc_off_id(), nrc_off_ctrl(), nrc_off_sector_bits(), spare};
     while (traffic_on) begin
@@ -761,7 +762,7 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
   // Accesses in order. The spare register may hold any value that a
   // disturbed write left, but only whole values.
   task judge_accesses();
-    logic [31:0] candidates[$];
+    logic [31:0] candidates    [$];
     logic [31:0] data;
     bit          err;
     int          clear = 0;
@@ -789,18 +790,19 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
           fail_test($sformatf("%s: 0x%08x, not a value that was written", where, access.data));
         candidates = '{access.data};
       end else if (access.data !== env.model.reg_read(access.addr)) begin
-        fail_test($sformatf("%s: 0x%08x, expected 0x%08x", where, access.data,
-                            env.model.reg_read(access.addr)));
+        fail_test($sformatf(
+                  "%s: 0x%08x, expected 0x%08x", where, access.data, env.model.reg_read(access.addr)
+                  ));
       end
     end
 
     env.reg_read(spare, data);
     if (!written(candidates, data))
-      fail_test($sformatf("ZONE_STEP%0d reads 0x%08x, not a value that was written", zone_spare(),
-                          data));
+      fail_test($sformatf(
+                "ZONE_STEP%0d reads 0x%08x, not a value that was written", zone_spare(), data));
     env.model.reg_write(spare, data);
-    $display("APB: %0d accesses clear of the resets, %0d disturbed, %0d abandoned", clear,
-             unclear, abandoned);
+    $display("APB: %0d accesses clear of the resets, %0d disturbed, %0d abandoned", clear, unclear,
+             abandoned);
     if (abandoned == 0) fail_test("no access was abandoned by preset_ni");
   endtask
 
@@ -838,8 +840,13 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
     while (env.scoreboard.beats_compared < 40) env.wait_words(1);
 
     // short, a few cycles, long, at random pclk_i phases
-    widths = '{pclk_period * 2 / 5, 2 * pclk_period + 1234ps, 3 * pclk_period + 2345ps,
-               6 * pclk_period + 777ps, 40 * pclk_period + 3100ps};
+    widths = '{
+        pclk_period * 2 / 5,
+        2 * pclk_period + 1234ps,
+        3 * pclk_period + 2345ps,
+        6 * pclk_period + 777ps,
+        40 * pclk_period + 3100ps
+    };
     foreach (widths[i]) begin
       pulse(widths[i], i == 0, i % 2 == 1);
       env.wait_words(300);
@@ -1017,12 +1024,14 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_short_sectors          short_sectors;
   nrc_test_postcoder_modes        postcoder_modes;
   nrc_test_uc1_random             uc1_random;
+  nrc_test_uc1_pr4                uc1_pr4;
   nrc_test_half_bit_phase         half_bit_phase;
   nrc_test_gate_drop_acquire      gate_drop_acquire;
   nrc_test_split_sector           split_sector;
   nrc_test_no_preamble            no_preamble;
   nrc_test_loss_of_lock           loss_of_lock;
   nrc_test_loop_saturation        loop_saturation;
+  nrc_test_lock_sum_target        lock_sum_target;
   nrc_test_loop_response          loop_response;
   nrc_test_acq_stats              acq_stats;
   nrc_test_overflow_first_packet  overflow_first_packet;
@@ -1095,6 +1104,10 @@ function automatic nrc_test_base create_test(string name);
       uc1_random = new();
       return uc1_random;
     end
+    "uc1_pr4": begin
+      uc1_pr4 = new();
+      return uc1_pr4;
+    end
     "half_bit_phase": begin
       half_bit_phase = new();
       return half_bit_phase;
@@ -1118,6 +1131,10 @@ function automatic nrc_test_base create_test(string name);
     "loop_saturation": begin
       loop_saturation = new();
       return loop_saturation;
+    end
+    "lock_sum_target": begin
+      lock_sum_target = new();
+      return lock_sum_target;
     end
     "loop_response": begin
       loop_response = new();

@@ -901,6 +901,7 @@ function automatic nrc_test_base create_acq_test(string name);
     default: begin
       nrc_test_base test = create_servo_test(name);
       if (test == null) test = create_ber_test(name);
+      if (test == null) test = create_restart_test(name);
       return test;
     end
   endcase

@@ -32,13 +32,34 @@ class nrc_loop_test extends nrc_test_base;
     env.log_words       = 1'b1;
     env.model.log_words = 1'b1;
     load_case(case_name);
-    if (gains_name != "" && gains_name != "table") read_loop_gains(gains_name);
+    if (gains_name == "reset") reset_zone_table();
+    else if (gains_name != "" && gains_name != "table") read_loop_gains(gains_name);
     read_zone_overrides();
     env.source.channel.snr_db = snr_db;
     tolerance = 2;
     program_datapath();
     program_loops();
   endtask
+
+  // Windows, delays and gains of every zone at their register reset values
+  function void reset_zone_table();
+    foreach (zone_table[z]) begin
+      logic [31:0] acq = reset_acq_gains(z);
+      logic [31:0] trk = reset_trk_gains(z);
+      zone_table[z][0]  = 0;
+      zone_table[z][1]  = reset_win_count(z);
+      zone_table[z][2]  = 6;
+      zone_table[z][3]  = reset_delay(z);
+      zone_table[z][4]  = acq[7:0];
+      zone_table[z][5]  = acq[12:8];
+      zone_table[z][6]  = acq[23:16];
+      zone_table[z][7]  = acq[28:24];
+      zone_table[z][8]  = trk[7:0];
+      zone_table[z][9]  = trk[12:8];
+      zone_table[z][10] = trk[23:16];
+      zone_table[z][11] = trk[28:24];
+    end
+  endfunction
 
   static function int field_count(string line);
     int count = 0;
@@ -574,6 +595,10 @@ endclass
 // =============================================================================
 class nrc_test_uc1_random extends nrc_loop_test;
 
+  string case_name = "eq_epr4_d20.txt";
+  string gains_name = "loop_gains_epr4_d20.txt";
+  real use_snr = 26.0;
+
   virtual task body();
     int        sectors = 32;
     int        order          [$];
@@ -591,8 +616,8 @@ class nrc_test_uc1_random extends nrc_loop_test;
     void'($value$plusargs("trace_sector=%d", trace));
     void'($value$plusargs("tail_snr=%f", tail_snr));
     tolerate_errors = $test$plusargs("keep_going");
-    snr_db = 26.0;
-    setup_loops();
+    snr_db = use_snr;
+    setup_loops(case_name, gains_name);
     env.scoreboard.check_latency = 1'b1;
     for (int z = 0; z < Zones; z++) order.push_back(z);
     order.shuffle();
@@ -647,6 +672,22 @@ class nrc_test_uc1_random extends nrc_loop_test;
     if (sectors_failed > 0)
       fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
   endtask
+
+endclass
+
+// =============================================================================
+// Use case one with the PR4 target
+// =============================================================================
+// The PR4 taps leave bit errors at 26 dB even at the right phase, so these
+// sectors are read at 30 dB, the design SNR of the taps. The zone table
+// keeps its reset values, which are the ones the latency bound is given for.
+class nrc_test_uc1_pr4 extends nrc_test_uc1_random;
+
+  function new();
+    case_name  = "eq_pr4_d20.txt";
+    gains_name = "reset";
+    use_snr    = 30.0;
+  endfunction
 
 endclass
 
@@ -1145,7 +1186,7 @@ class nrc_test_acq_stats extends nrc_loop_test;
   // acquisition fails when its packet is bad, it has no load or a bit
   // slipped, and bit errors are counted apart. Every beat is still compared
   // with the model. Returns the number of failed acquisitions.
-  task run_condition(int z, real snr, output int failures);
+  task run_condition(int z, real snr, int attempts, output int failures);
     real   phase_sum = 0.0;
     real   phase_square = 0.0;
     real   frequency_sum = 0.0;
@@ -1158,7 +1199,7 @@ class nrc_test_acq_stats extends nrc_loop_test;
     env.wait_quiet();
     env.source.channel.snr_db = snr;
     select_loop_zone(z);
-    repeat (count) begin
+    repeat (attempts) begin
       nrc_sector_plan plan;
       nrc_packet      packet;
       nrc_load_t      found  [$];
@@ -1209,7 +1250,7 @@ class nrc_test_acq_stats extends nrc_loop_test;
 
     if (loads == 0) fail_test($sformatf("zone %0d at %.1f dB: no load at all", z, snr));
     line = $sformatf("ACQ_STATS zone %2d snr %5.1f", z, snr);
-    line = {line, $sformatf(" sectors %3d loads %3d failed %3d", count, loads, failures)};
+    line = {line, $sformatf(" sectors %3d loads %3d failed %3d", attempts, loads, failures)};
     line = {line, $sformatf(" bit_errors %6d", bit_errors)};
     line = {line, $sformatf(" phase_mean %.4f", phase_sum / loads)};
     line = {line, $sformatf(" phase_rms %.4f", $sqrt(phase_square / loads))};
@@ -1246,12 +1287,15 @@ class nrc_test_acq_stats extends nrc_loop_test;
   // acquisition may fail.
   virtual task body();
     real low_snr = 20.0;
+    int  low_count;
     int  zones   [] = '{0, Zones - 1};
     int  failed  [];
     int  ignored;
     int  only;
 
     void'($value$plusargs("acq_count=%d", count));
+    low_count = count;
+    void'($value$plusargs("low_count=%d", low_count));
     void'($value$plusargs("low_snr=%f", low_snr));
     if ($value$plusargs("acq_zone=%d", only)) zones = '{only};
     failed = new[zones.size()];
@@ -1261,9 +1305,9 @@ class nrc_test_acq_stats extends nrc_loop_test;
     sector_bits = 512;
     program_sync();
     env.scoreboard.check_latency = $test$plusargs("check_latency");
-    foreach (zones[i]) run_condition(zones[i], snr_db, failed[i]);
+    foreach (zones[i]) run_condition(zones[i], snr_db, count, failed[i]);
     if (!$test$plusargs("skip_low_snr"))
-      foreach (zones[i]) run_condition(zones[i], low_snr, ignored);
+      foreach (zones[i]) run_condition(zones[i], low_snr, low_count, ignored);
     if (env.scoreboard.check_latency) report_latency();
     foreach (zones[i]) begin
       if (failed[i] > 0)
@@ -1494,6 +1538,125 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     gain_error();
     lock_sum();
     check_loop_registers("at the end");
+  endtask
+
+endclass
+
+// =============================================================================
+// Loss-of-lock sums with a target of large coefficients
+// =============================================================================
+// F = (3, 3, -3, -3) with U = 4 gives the ideal samples of EPR4 with U = 12,
+// so the EPR4 taps match it, while every product in the slicer and the
+// error terms uses coefficients three times as large. The levels fall 24
+// apart, so a clipped sample is at most 16 from the outer level. The
+// specification bounds a word sum by 8 bits times 64 for any legal target.
+class nrc_test_lock_sum_target extends nrc_test_loop_saturation;
+
+  localparam int WordSumBound = 8 * 64;
+  localparam int LargeTarget[4] = '{3, 3, -3, -3};
+  localparam int LargeUnit = 4;
+
+  function int largest_word_sum(int first);
+    int largest = 0;
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      if (env.model.word_log[i].error_sum > largest) largest = env.model.word_log[i].error_sum;
+    end
+    return largest;
+  endfunction
+
+  task check_counts(string what);
+    check_with_model(nrc_off_cause_count(CauseLossOfLock), {"CAUSE_COUNT5 ", what});
+    check_with_model(nrc_off_bad_packets(), {"BAD_PACKETS ", what});
+    check_with_model(nrc_off_packets(), {"PACKETS ", what});
+  endtask
+
+  virtual task body();
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    longint         sums        [$];
+    longint         largest = 0;
+    int             first;
+    int             events;
+    int             word_sum;
+    int unsigned    threshold;
+    string          what;
+
+    void'($value$plusargs("zone=%d", test_zone));
+    snr_db = 36.0;
+    setup_loops();
+    eq_case.target = LargeTarget;
+    eq_case.unit   = LargeUnit;
+    env.reg_write(nrc_off_target(), target_word());
+    sector_bits = 4096;
+    program_sync();
+    select_loop_zone(test_zone);
+
+    // clean sector read whole with the large target
+    what = $sformatf("zone %0d, target 3 3 -3 -3 unit 4", test_zone);
+    plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    run_sector(plan, {what, ", clean sector"}, load);
+
+    // noise that clips the samples, LOCK_THRESH at its top
+    env.wait_quiet();
+    sector_bits = 8192;
+    program_sync();
+    env.reg_write(nrc_off_lock_words(), LockGroup);
+    env.reg_write(nrc_off_lock_thresh(), 32'hFF_FFFF);
+    env.reg_write(nrc_off_irq_status(), 32'h3F);
+    first  = env.model.word_log.size();
+    events = env.model.lock_events.size();
+    schedule(noisy_sector());
+    finish_plans();
+    lock_group_sums(first, sums);
+    foreach (sums[i]) if (sums[i] > largest) largest = sums[i];
+    word_sum = largest_word_sum(first);
+    $display("lock sum: %0d full groups, largest group sum %0d, largest word sum %0d", sums.size(),
+             largest, word_sum);
+    if (sums.size() < 2) fail_test("lock sum: fewer than two full groups in Track");
+    if (word_sum > WordSumBound)
+      fail_test($sformatf("lock sum: the model gives a word sum of %0d", word_sum));
+    if (env.model.lock_events.size() != events)
+      fail_test("lock sum: the model lost lock with LOCK_THRESH at its top");
+    if (env.scoreboard.packets[$].cause == CauseLossOfLock)
+      fail_test("lock sum: LOSS_OF_LOCK with LOCK_THRESH at its top");
+    check_lock_flag("lock sum, LOCK_THRESH at its top");
+    check_counts("with LOCK_THRESH at its top");
+
+    // three quarters of the largest group sum must declare loss of lock
+    threshold = int'(largest * 3 / 4);
+    env.wait_quiet();
+    env.reg_write(nrc_off_lock_thresh(), threshold);
+    events = env.model.lock_events.size();
+    schedule(noisy_sector());
+    finish_plans();
+    if (env.model.lock_events.size() != events + 1)
+      fail_test($sformatf(
+                "lock sum: %0d declarations in the model at LOCK_THRESH %0d",
+                env.model.lock_events.size() - events,
+                threshold
+                ));
+    if (!env.scoreboard.packets[$].bad || env.scoreboard.packets[$].cause != CauseLossOfLock)
+      fail_test($sformatf(
+                "lock sum: packet ended with cause %0d at LOCK_THRESH %0d",
+                env.scoreboard.packets[$].cause,
+                threshold
+                ));
+    check_lock_flag($sformatf("lock sum, LOCK_THRESH %0d", threshold));
+    check_counts($sformatf("at LOCK_THRESH %0d", threshold));
+    check_loop_registers("after the loss of lock");
+    $display("lock sum: LOCK_THRESH %0d, packet of %0d bits ended LOSS_OF_LOCK", threshold,
+             env.scoreboard.packets[$].data.size());
+
+    // the next sector is read whole again
+    env.wait_quiet();
+    sector_bits = 4096;
+    program_sync();
+    env.reg_write(nrc_off_lock_words(), lock_words);
+    select_loop_zone(test_zone);
+    plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    run_sector(plan, {what, ", sector after the loss"}, load);
   endtask
 
 endclass

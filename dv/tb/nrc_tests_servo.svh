@@ -869,14 +869,184 @@ class nrc_test_servo_fifo_full extends nrc_servo_test;
 endclass
 
 // =============================================================================
+// Each reset alone while servo results wait, and gates on the first word
+// =============================================================================
+class nrc_test_rst_servo_traffic extends nrc_servo_test;
+
+  localparam int HeldResults = 4;
+  localparam int WedgeWords = 64;
+  localparam int GateWords = 120;
+
+  time pclk_period;
+  int  first_rise   = 1;
+
+  // Four marks with TREADY low, so that every result waits in the FIFO
+  task held_wedge(string what, output longint rise);
+    int first = env.model.servo.results.size();
+    servo_channel(40.0, 1'b1);
+    for (int k = 0; k < 8; k++) write_window(k, 24 * k + 8, (k < HeldResults) ? MarkTaps : 0);
+    ready_low = 1'b1;
+    rise = add_wedge(WedgeWords);
+    for (int k = 0; k < HeldResults; k++) place_mark(rise, 24 * k + 8, random_offset(0.4));
+    while (env.model.servo.results.size() < first + HeldResults) env.wait_words(1);
+    env.wait_words(LatencyBound + 4);
+    if (!env.vif.servo_tvalid) fail_test($sformatf("%s: no servo result waits", what));
+  endtask
+
+  // Every register the test uses, written again after a core reset
+  task program_all();
+    program_datapath();
+    program_loops();
+    select_loop_zone(0);
+    activate_bank(1, phase_k, burst_k);
+  endtask
+
+  task good_data_sector(string what);
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    data_channel();
+    plan = loop_plan(ExpectGood, random_offset(0.004), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    run_sector(plan, what, load);
+  endtask
+
+  // ===========================================================================
+  // APB reset alone
+  // ===========================================================================
+  // The servo stream drains while preset_ni is low, and the access in the
+  // first pclk_i cycle after it reads SV_DROPS.
+  task apb_reset_in_wedge();
+    longint        rise;
+    logic   [31:0] data;
+    bit            err;
+    int            matched_before = matched;
+
+    held_wedge("APB reset", rise);
+    @(negedge env.vif.pclk);
+    env.vif.preset_n = 1'b0;
+    repeat (2) @(negedge env.vif.pclk);
+    ready_low = 1'b0;
+    repeat (6) @(negedge env.vif.pclk);
+    if (matched - matched_before != HeldResults)
+      fail_test($sformatf(
+                "APB reset: %0d of %0d servo results left while preset_ni was low",
+                matched - matched_before,
+                HeldResults
+                ));
+    #(pclk_period / 4);
+    env.vif.preset_n = 1'b1;
+    @(negedge env.vif.pclk);
+    env.apb.transfer(1'b0, 12'(AddrSvDrops), '0, 4'h0, data, err, 1'b1);
+    if (err) fail_test("APB reset: the read in the first pclk_i cycle after it failed");
+    if (data !== env.model.reg_read(AddrSvDrops))
+      fail_test($sformatf("APB reset: SV_DROPS reads 0x%08x", data));
+    finish_servo();
+    $display("APB reset: %0d held servo results delivered while preset_ni was low", HeldResults);
+  endtask
+
+  // ===========================================================================
+  // Core reset alone
+  // ===========================================================================
+  // rst_ni falls while servo results wait in the FIFO and the wedge is
+  // still open. The held results are lost with the FIFO. The new run starts
+  // with a gate edge on its first words and TREADY of the data stream
+  // toggling from the first cycle. The registers are at their reset values,
+  // so the model of the new run decides how the attempt ends.
+  task core_reset_in_wedge(bit servo_first);
+    nrc_sector_plan plan;
+    longint rise;
+    string what = servo_first ? "servo gate on word 0" : $sformatf(
+        "read gate on word %0d", first_rise
+    );
+    bit watched = 1'b0;
+
+    held_wedge({"core reset, ", what}, rise);
+    if (env.word >= rise + WedgeWords) fail_test({"core reset, ", what, ": the wedge has ended"});
+    #($urandom_range(100, 2400) * 1ps);
+    compare_on = 1'b0;
+    env.core_reset_assert();
+    fork
+      begin
+        watch_core_reset({"core reset, ", what});
+        watched = 1'b1;
+      end
+    join_none
+    env.wait_words(6);
+
+    plans.delete();
+    packets_checked = 0;
+    env.scoreboard.packets.delete();
+    env.axis.set_mode(ReadyRandom, 50);
+    env.core_reset_release();
+    beats.delete();
+    beat_words.delete();
+    matched    = 0;
+    skipped    = 0;
+    ready_low  = 1'b0;
+    compare_on = 1'b1;
+    medium_free = 0;
+
+    // words from word 0 on, over a quiet medium
+    plan = new_plan(ExpectAny);
+    if (servo_first) begin
+      env.source.add(8, 1'b0, 1'b0, 1'b1);
+      env.source.add(4, 1'b0);
+      plan.gate_rise = 12;
+    end else begin
+      env.source.add(first_rise, 1'b0);
+      plan.gate_rise = first_rise;
+    end
+    plan.gate_end = plan.gate_rise + GateWords;
+    env.source.add(GateWords, 1'b0, 1'b1);
+    if (!servo_first) env.source.add(8, 1'b0, 1'b0, 1'b1);
+    env.source.add(16, 1'b0);
+    plans.push_back(plan);
+    finish_plans(1'b0);
+    if (!watched) fail_test({"core reset, ", what, ": outputs not watched to the end"});
+    env.axis.set_mode(ReadyHigh);
+    env.wait_apb_ready();
+    check_packet_counters();
+    check_all_registers({"after the core reset, ", what});
+
+    // a wedge and a sector after the reset, each against the new model
+    program_all();
+    held_wedge({"after the core reset, ", what}, rise);
+    ready_low = 1'b0;
+    finish_servo();
+    good_data_sector({"after the core reset, ", what});
+    $display("core reset, %s: the FIFO was emptied, the first wedge after the reset is %0d", what,
+             env.model.servo.results[0].wedge);
+  endtask
+
+  virtual task body();
+    @(posedge env.vif.pclk);
+    pclk_period = $time;
+    @(posedge env.vif.pclk);
+    pclk_period = $time - pclk_period;
+
+    void'($value$plusargs("first_rise=%d", first_rise));
+    check_latency = 1'b0;
+    setup_loops();
+    setup_servo();
+    program_all();
+    good_data_sector("before the resets");
+    apb_reset_in_wedge();
+    core_reset_in_wedge(1'b1);
+    core_reset_in_wedge(1'b0);
+  endtask
+
+endclass
+
+// =============================================================================
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_servo_test(string name);
-  nrc_test_servo_wedge     servo_wedge;
-  nrc_test_servo_spread    servo_spread;
-  nrc_test_servo_linearity servo_linearity;
-  nrc_test_bank_swap_race  bank_swap_race;
-  nrc_test_servo_fifo_full servo_fifo_full;
+  nrc_test_servo_wedge       servo_wedge;
+  nrc_test_servo_spread      servo_spread;
+  nrc_test_servo_linearity   servo_linearity;
+  nrc_test_bank_swap_race    bank_swap_race;
+  nrc_test_servo_fifo_full   servo_fifo_full;
+  nrc_test_rst_servo_traffic rst_servo_traffic;
   case (name)
     "servo_wedge": begin
       servo_wedge = new();
@@ -897,6 +1067,10 @@ function automatic nrc_test_base create_servo_test(string name);
     "servo_fifo_full": begin
       servo_fifo_full = new();
       return servo_fifo_full;
+    end
+    "rst_servo_traffic": begin
+      rst_servo_traffic = new();
+      return rst_servo_traffic;
     end
     default: return null;
   endcase
