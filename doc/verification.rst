@@ -145,6 +145,9 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top preset_zones`` (preset phase), ``tb_top uc1_random``
        (acquisition over zones, offsets and phases), ``make accept-uc1``
        (1,000 sectors, failures listed in the README)
+   * - Use case one with the PR4 target and taps at 30 dB, with the zone
+       table at its reset values
+     - ``tb_top uc1_pr4`` (32 sectors over every zone)
    * - Eight outputs in one word and seven in the next
      - ``tb_top preset_top_rate_8_7``, ``tb_interp eight_seven``
    * - Noiseless target-shaped input detected exactly
@@ -179,6 +182,9 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        clears, resets racing a waiting access, APB outputs changing only at
        clock edges
      - ``tb_top rst_mid_traffic``, ``tb_top rst_apb_race``
+   * - Each reset alone while servo results wait in the FIFO, gates on the
+       first words after a core reset, TREADY toggling from its first cycle
+     - ``tb_top rst_servo_traffic``
    * - APB reset alone while sectors are read and registers accessed,
        sectors delivered as the model says, register file kept, access in
        the first cycle after it
@@ -216,8 +222,17 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Read gate dropped and raised while the delay line still holds the
        attempt, in Search and between the find and the load
      - ``tb_top gate_drop_line``
+   * - Restarts: a fall on every word of the last window of a search with
+       a rise one or two words later, a second restart held by the
+       eight-word rule, CTRL.ZONE written from the first rise and from the
+       fall, in zones 0 and 15
+     - ``tb_top gate_restart_sweep``
    * - Missing preamble, loss of lock
      - ``tb_top no_preamble``, ``tb_top loss_of_lock``
+   * - Loss-of-lock sums with the target (3, 3, -3, -3) and U = 4 and the
+       EPR4 taps, a group over LOCK_THRESH, LOSS_OF_LOCK, IRQ_STATUS.LOCK,
+       CAUSE_COUNT5
+     - ``tb_top lock_sum_target``
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
        zones 15 and 8, load before preamble bit 120 at the top rate
      - ``tb_top gate_sweep``
@@ -228,7 +243,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top loop_response``
    * - Acquisition statistics at the top and bottom rates
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; ``+acq_count=256``
-       for 256 attempts a point)
+       for 256 attempts a point), ``make accept-acq`` (1,000 attempts at
+       26 dB in zones 0, 7 and 15)
    * - Detection floor with the preset phase at 26 dB
      - ``tb_top floor_preset`` (PR4 taps, which leave a floor of about
        6e-5 in zone 0; EPR4 taps with ``+case=eq_epr4_d20.txt``, none)
@@ -267,8 +283,76 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Detection quality at PW50/T 2.0 and 20 dB against a floating-point
        receiver, rms timing error in Track
      - ``tb_top ber_point`` (preset phase passing, closed loops failing,
-       known issue), ``make accept-ber`` at 2 million bits a point (zone 15
-       failing at 1.38)
+       known issue), ``make accept-ber`` at 2 million bits a point in
+       closed loops, ``make accept-ber BER_ARGS=+preset`` (zone 15 failing
+       at 1.38)
+
+Each reset is tested alone, while traffic runs on every port, and with an
+access in the first cycle after the reset ends. The following table gives
+the tests that cover each reset and port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 38 32
+
+   * - Reset
+     - Port
+     - In mid-traffic
+     - First cycle after the reset
+   * - ``rst_ni``
+     - Data stream
+     - ``rst_mid_traffic`` (sector cut by the reset, TVALID low while
+       TREADY toggles until the core leaves reset)
+     - ``rst_servo_traffic`` (TREADY random from the first cycle, packet
+       of an attempt that starts on word 1), ``overflow_first_packet``
+   * - ``rst_ni``
+     - Servo stream
+     - ``rst_servo_traffic`` (four results waiting in the FIFO with the
+       wedge still open, all lost with the FIFO)
+     - ``rst_servo_traffic`` (servo gate high on word 0, wedge numbers
+       counted from it)
+   * - ``rst_ni``
+     - APB
+     - ``rst_mid_traffic`` (accesses refused with PSLVERR and PRDATA
+       zero), ``rst_apb_race`` (an access waiting at the fall)
+     - ``rst_mid_traffic``, ``rst_apb_race`` (polls from the first
+       ``pclk_i`` cycle)
+   * - ``rst_ni``
+     - ADC input and gates
+     - ``rst_mid_traffic`` (read gate high across the reset)
+     - ``rst_servo_traffic`` (servo gate rising on word 0, read gate
+       rising on word 1, and on word 2 with ``+first_rise=2``)
+   * - ``rst_ni``
+     - ``vga_code_o``, ``irq_o``
+     - ``rst_mid_traffic`` (code 128 until the core leaves reset),
+       ``regs_irq`` (flags, enables and ``irq_o`` cleared)
+     - ``rst_mid_traffic`` (every register read after the reset)
+   * - ``preset_ni``
+     - Data stream
+     - ``preset_mid_traffic`` (sectors read across five pulses, every beat
+       against the model)
+     - ``preset_mid_traffic``
+   * - ``preset_ni``
+     - Servo stream
+     - ``rst_servo_traffic`` (four waiting results delivered while
+       ``preset_ni`` is low)
+     - ``rst_servo_traffic``
+   * - ``preset_ni``
+     - APB
+     - ``preset_mid_traffic`` (access abandoned, PREADY low),
+       ``rst_apb_race``
+     - ``preset_mid_traffic``, ``rst_servo_traffic`` (SV_DROPS read in
+       the first ``pclk_i`` cycle)
+   * - ``preset_ni``
+     - ADC input and gates
+     - ``preset_mid_traffic`` (read gates of four sectors across the
+       pulses)
+     - ``preset_mid_traffic``
+   * - ``preset_ni``
+     - ``vga_code_o``, ``irq_o``
+     - ``preset_mid_traffic`` (code kept), ``regs_irq`` (flags, enables
+       and ``irq_o`` kept)
+     - ``regs_irq``
 
 Detection quality
 =================
@@ -287,8 +371,13 @@ the reference. The script prints ``BER fixed E1/N float E2/N ratio R``.
 
 The test fails when R exceeds 1.3. When the reference makes no error, the
 bound of a one-error reference applies and the test fails above one
-fixed-point error. A sector whose mark was missed is delivered short. It is a
-framing loss, so it is reported and left out of both counts. In closed loops
+fixed-point error. A sector delivered short (a missed mark, a late false
+mark or a cut attempt) or framed on an early false mark failed acquisition
+or framing. Its bits are left out of R and reported beside it, with the
+count of such sectors, their written and delivered bits and the errors in
+the delivered bits. Every delivered data bit of every sector is also counted
+for both receivers, and the testbench requires these totals to equal its
+own. In closed loops
 the rms distance of every Track sampling instant from the written bit centre
 must not exceed 0.05 bit. The options of the test are listed in the
 following table.
