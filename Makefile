@@ -222,7 +222,7 @@ accept-acq: $(addprefix accept-acq-z,$(ACQ_ZONES))
 accept-acq-z%:
 	@mkdir -p $(BUILD)/acq
 	$(BUILD)/sim/tb_top/Vtb_top +test=acq_stats +seed=$(ACQ_SEED) +acq_zone=$* \
-	    +acq_count=$(ACQ_COUNT) +low_count=$(ACQ_LOW_COUNT) +max_cycles=200000000 \
+	    +acq_count=$(ACQ_COUNT) +low_count=$(ACQ_LOW_COUNT) +max_cycles=20000000 \
 	    > $(ACQ_LOG) 2>&1; \
 	grep -E "^(ACQ_STATS|EXPLAIN|TEST)" $(ACQ_LOG); \
 	grep -q "TEST PASSED acq_stats" $(ACQ_LOG)

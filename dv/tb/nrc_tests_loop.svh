@@ -1546,10 +1546,11 @@ endclass
 // Loss-of-lock sums with a target of large coefficients
 // =============================================================================
 // F = (3, 3, -3, -3) with U = 4 gives the ideal samples of EPR4 with U = 12,
-// so the EPR4 taps match it, while every product in the slicer and the
-// error terms uses coefficients three times as large. The levels fall 24
-// apart, so a clipped sample is at most 16 from the outer level. The
-// specification bounds a word sum by 8 bits times 64 for any legal target.
+// so the EPR4 taps match it, while every decision and every product in the
+// phase, gain and error terms uses coefficients three times as large. The
+// levels fall 24 apart, so a clipped sample is at most 16 from the outer
+// level. The specification bounds a word sum by 8 bits times 64 for any
+// legal target.
 class nrc_test_lock_sum_target extends nrc_test_loop_saturation;
 
   localparam int WordSumBound = 8 * 64;
@@ -1587,6 +1588,15 @@ class nrc_test_lock_sum_target extends nrc_test_loop_saturation;
     eq_case.target = LargeTarget;
     eq_case.unit   = LargeUnit;
     env.reg_write(nrc_off_target(), target_word());
+
+    // The decisions are three times the EPR4 ones, and so are the phase
+    // and gain terms, so the loop gains are cut to a third to keep the loop
+    // of the EPR4 gain table.
+    zone_setup[test_zone].acq_kp = (zone_setup[test_zone].acq_kp + 1) / 3;
+    zone_setup[test_zone].acq_ki = (zone_setup[test_zone].acq_ki + 1) / 3;
+    zone_setup[test_zone].trk_kp = (zone_setup[test_zone].trk_kp + 1) / 3;
+    zone_setup[test_zone].trk_ki = (zone_setup[test_zone].trk_ki + 1) / 3;
+    write_zone_entry(test_zone);
     sector_bits = 4096;
     program_sync();
     select_loop_zone(test_zone);
