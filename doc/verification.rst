@@ -526,8 +526,39 @@ residual frequency error is never pulled in, and the rms timing error in
 Track is 0.25 to 0.29 bit for every loop gain tried. It holds at 24 dB and
 above (rms 0.027 bit at 24 dB, 0.020 bit at 26 dB). At 20 dB in zones 7
 and 15 the loop loses 66 of 158 and 168 of 314 sectors in the same way. The
-2-million-bit runs in closed loops also stop on a beat that differs from the
-model after 25 to 310 sectors, with adaptation on or off.
+figures of ``make accept-ber`` in closed loops (seed 1, 489 sectors a zone,
+every beat equal to the model's) are given in the following table. The ratio
+counts the sectors framed correctly, and the failed sectors are those
+delivered short or framed on a false mark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 22 10 24 14
+
+   * - Zone
+     - Fixed-point errors
+     - Floating-point errors
+     - Ratio
+     - Failed sectors (bits delivered of written)
+     - Jitter, rms
+   * - 0
+     - 482274 of 1785856
+     - 43691 of 1785856
+     - 11.0
+     - 53 (93995 of 217088)
+     - 0.227 bit
+   * - 7
+     - 313896 of 1941504
+     - 5092 of 1941504
+     - 61.6
+     - 15 (40887 of 61440)
+     - 0.183 bit
+   * - 15
+     - 202420 of 1994752
+     - 961 of 1994752
+     - 211
+     - 2 (4083 of 8192)
+     - 0.152 bit
 
 Coverage
 ========

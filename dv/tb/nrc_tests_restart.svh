@@ -112,14 +112,15 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
 
     // A write of CTRL.ZONE to a copy of the zone, started at the first rise
     // or at the first fall. The model takes it as the access completes, so
-    // that word must come at least two words before the next rise.
+    // that word must come at least three words before the next rise, past
+    // the longest hold of a start after a zone change.
     next_rise = (parts.size() > 1) ? parts[1].gate_rise : last.gate_rise;
     if (write_from_rise || write_after_fall) begin
       wait_for_word(write_from_rise ? parts[0].gate_rise : parts[0].gate_end - 1);
       zone = write_zone;
       write_live(nrc_off_ctrl(), ctrl_word());
       landed = env.word;
-      if (landed + 2 >= next_rise)
+      if (landed + 3 >= next_rise)
         fail_test($sformatf(
                   "%s: the zone write completed at word %0d, rise at %0d", what, landed, next_rise
                   ));
