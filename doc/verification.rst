@@ -232,7 +232,9 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Loss-of-lock sums with the target (3, 3, -3, -3) and U = 4 and the
        EPR4 taps, a group over LOCK_THRESH, LOSS_OF_LOCK, IRQ_STATUS.LOCK,
        CAUSE_COUNT5
-     - ``tb_top lock_sum_target``
+     - ``tb_top lock_sum_target`` (largest word sum 124 in seeds 1 to 3,
+       against a bound of 8 times 64 for any legal target, so
+       ``LockSumSaturates_C`` is not hit)
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
        zones 15 and 8, load before preamble bit 120 at the top rate
      - ``tb_top gate_sweep``
