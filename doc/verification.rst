@@ -115,7 +115,9 @@ model for each candidate edge of a racing write, fed with the same words, and
 requires the delivered stream, the final taps and every read made during the
 race to match one of them. In 20 trials (seed 5) the matching edge lay 8 to
 15 words after the write was announced to the models, and in 16 matches the
-write won over an update of the same tap on its edge.
+write won over an update of the same tap on its edge. ``gate_restart_sweep``
+judges a CTRL.ZONE write that races a restart in the same way, with one
+model for each of 32 words from the start of the access.
 
 Register writes in the other top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
@@ -225,8 +227,10 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Restarts: a fall on every word of the last window of a search with
        a rise one or two words later, a second restart held by the
        eight-word rule, CTRL.ZONE written from the first rise and from the
-       fall, in zones 0 and 15
-     - ``tb_top gate_restart_sweep``
+       fall, and written across a fall and a rise one or two words later,
+       in zones 0 and 15
+     - ``tb_top gate_restart_sweep`` (``+restart_part=pairs``, ``second``,
+       ``zone`` or ``race`` runs one part)
    * - Missing preamble, loss of lock
      - ``tb_top no_preamble``, ``tb_top loss_of_lock``
    * - Loss-of-lock sums with the target (3, 3, -3, -3) and U = 4 and the

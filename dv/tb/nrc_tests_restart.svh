@@ -14,8 +14,17 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
 
   localparam int SpareZone = 14;
   localparam int WriteGap = 40;
+  localparam int Candidates = 32;
 
-  int cases;
+  int                   cases;
+
+  // Models of a racing CTRL.ZONE write, candidate k applying it before
+  // word write_words[k], fed with the words the env drives
+  nrc_model             candidates  [Candidates];
+  longint               write_words [Candidates];
+  logic          [31:0] write_value;
+  bit                   feeding;
+  nrc_dut_beat_t        delivered   [         $];
 
   // Words from the gate rise to the end of the search of a clean start
   function int search_words(int z);
@@ -142,6 +151,188 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
   endtask
 
   // ===========================================================================
+  // Zone writes racing a short restart
+  // ===========================================================================
+  // The specification does not fix the edge at which an APB write reaches
+  // the word clock, so a write that lands within a few words of a gate edge
+  // is judged against one model for each candidate word, and the delivered
+  // stream must equal one of them exactly.
+  task feed_candidates();
+    forever begin
+      @(negedge env.vif.clk);
+      #2ps;
+      if (!feeding) continue;
+      foreach (candidates[k]) begin
+        while (candidates[k].words < env.model.words) begin
+          if (candidates[k].words == write_words[k])
+            candidates[k].reg_write(nrc_off_ctrl(), write_value);
+          candidates[k].step(env.vif.adc_data, env.vif.read_gate, env.vif.servo_gate);
+        end
+      end
+      if (env.vif.tvalid && env.vif.tready) begin
+        nrc_dut_beat_t beat;
+        beat.data  = env.vif.tdata;
+        beat.keep  = env.vif.tkeep;
+        beat.last  = env.vif.tlast;
+        beat.sop   = env.vif.tuser[0];
+        beat.bad   = env.vif.tuser[1];
+        beat.cause = env.vif.tuser[4:2];
+        beat.word  = env.word;
+        delivered.push_back(beat);
+      end
+    end
+  endtask
+
+  static function bit beat_matches(nrc_dut_beat_t got, nrc_exp_beat_t want);
+    if (got.keep != want.keep || got.last != want.last || got.sop != want.sop) return 0;
+    if (got.bad != want.bad || got.cause != want.cause) return 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (want.keep[lane] && got.data[8*lane+:8] !== want.data[8*lane+:8]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit stream_matches(nrc_model model);
+    if (model.beats.size() != delivered.size()) return 0;
+    foreach (delivered[b]) if (!beat_matches(delivered[b], model.beats[b])) return 0;
+    return 1;
+  endfunction
+
+  // Fresh candidates with the registers of the env model, brought to its
+  // word over the quiet input. After a core reset and no attempt the quiet
+  // words leave no state but the NCO.
+  function void new_candidates(longint first_word);
+    foreach (candidates[k]) begin
+      nrc_model model = new();
+      foreach (env.model.regs[addr]) model.reg_write(addr, env.model.regs[addr]);
+      while (model.words < env.model.words) model.step('0, 1'b0, 1'b0);
+      if (model.bit_count() != env.model.bit_count() || model.nco_phase() != env.model.nco_phase())
+        fail_test("a candidate model does not start level with the env model");
+      candidates[k]  = model;
+      write_words[k] = first_word + k;
+    end
+    delivered.delete();
+  endfunction
+
+  // Core reset, then every register the sweep uses, so that the env model
+  // and the candidates start from the block's own state
+  task fresh_start(int z);
+    env.wait_quiet();
+    env.core_reset_assert();
+    env.wait_words(4);
+    plans.delete();
+    packets_checked = 0;
+    env.scoreboard.packets.delete();
+    env.core_reset_release();
+    env.wait_apb_ready();
+    program_datapath();
+    program_loops();
+    zone_setup[SpareZone] = zone_setup[z];
+    write_zone_entry(SpareZone);
+    select_loop_zone(z);
+    env.wait_quiet();
+  endtask
+
+  // The fall lies on the first word of the last window and the rise gap
+  // words later. The write is started at issue words before the fall, and
+  // each candidate applies it on one of the Candidates words from there.
+  task zone_race(int z, int gap, int issue, string what);
+    nrc_sector_plan   cut;
+    nrc_sector_plan   retry;
+    nrc_sector_writer writer = new();
+    longint           first;
+    longint           noted;
+    longint           done;
+    real              finish;
+    real              offset = random_offset(0.004);
+    int               fall = search_words(z) - (zone_setup[z].win32 ? 4 : 2);
+    int               matched                                                [$];
+    string            line;
+
+    fresh_start(z);
+    gate_offset          = gate_placement();
+    writer.preamble_bits = preamble_for(z, fall + gap + 4);
+    writer.sync_pattern  = sync_pattern;
+    writer.sync_length   = sync_length;
+    writer.pad_bits      = pad_bits;
+    writer.precoder      = postcoder;
+    writer.write_random(sector_bits);
+
+    cut                          = loop_plan(ExpectReadEarly, offset, gate_offset);
+    retry                        = loop_plan(ExpectGood, offset, gate_offset);
+    retry.writer                 = writer;
+    retry.data                   = writer.data;
+    first                        = fresh_medium();
+    cut.gate_rise                = first + lead_words;
+    cut.gate_end                 = cut.gate_rise + fall;
+    cut.start_time               = 8.0 * cut.gate_rise - gate_offset * cut.samples_per_bit;
+    retry.gate_rise              = cut.gate_end + gap;
+    retry.start_time             = cut.start_time;
+    env.source.channel.amplitude = eq_case.amplitude;
+    place_bits(retry, writer.nrz, cut.start_time);
+    finish = cut.start_time + (writer.nrz.size() + 2) * cut.samples_per_bit;
+    retry.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    new_candidates(cut.gate_end - issue);
+    env.scoreboard.model_off = 1'b1;
+    feeding = 1'b1;
+    env.source.add(lead_words, 1'b1);
+    env.source.add(fall, 1'b1, 1'b1);
+    env.source.add(gap, 1'b1);
+    env.source.add(retry.gate_end - retry.gate_rise, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(cut);
+    plans.push_back(retry);
+
+    // the racing write of CTRL.ZONE to the copy of the zone
+    wait_for_word(cut.gate_end - issue - 1);
+    noted = env.word;
+    zone = SpareZone;
+    write_value = ctrl_word();
+    if (noted + 1 != write_words[0])
+      fail_test($sformatf("%s: write noted at word %0d, not %0d", what, noted, write_words[0] - 1));
+    write_live(nrc_off_ctrl(), write_value);
+    done = env.word;
+    if (done >= write_words[Candidates-1])
+      fail_test($sformatf("%s: the access ended at word %0d, past the last candidate", what, done));
+
+    finish_plans(1'b0);
+    env.wait_words(20);
+    feeding = 1'b0;
+    foreach (candidates[k]) if (stream_matches(candidates[k])) matched.push_back(k);
+    if (matched.size() == 0)
+      fail_test($sformatf("%s: no candidate model matches the %0d beats", what, delivered.size()));
+    line = $sformatf(
+        "zone_race: %s, write from %0d words before the fall to %0d after it",
+        what,
+        issue,
+        done - cut.gate_end
+    );
+    line = {
+      line,
+      $sformatf(
+          ", %0d candidates match, applying it %0d to %0d words after the fall",
+          matched.size(),
+          write_words[matched[0]] - cut.gate_end,
+          write_words[matched[$]] - cut.gate_end
+      )
+    };
+    $display("%s", line);
+
+    zone = z;
+    env.scoreboard.model_off = 1'b0;
+    cases++;
+  endtask
+
+  task zone_races(int z);
+    for (int gap = 1; gap <= 2; gap++) begin
+      for (int issue = 12; issue >= 0; issue -= 4)
+      zone_race(z, gap, issue, $sformatf("zone %0d, rise %0d words after the fall", z, gap));
+    end
+  endtask
+
+  // ===========================================================================
   // Sweeps
   // ===========================================================================
   // A fall on every word of the last window, one word either side, and a
@@ -183,7 +374,7 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
     end
   endtask
 
-  // +restart_part=pairs, second or zone runs one sweep alone
+  // +restart_part=pairs, second, zone or race runs one sweep alone
   virtual task body();
     string part = "";
     setup_loops();
@@ -203,6 +394,15 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
     if (part == "" || part == "zone") begin
       zone_writes(0);
       zone_writes(Zones - 1);
+    end
+    if (part == "" || part == "race") begin
+      fork
+        feed_candidates();
+      join_none
+      zone_races(0);
+      zone_races(Zones - 1);
+      fresh_start(0);
+      restart_case(0, '{search_words(0)}, '{1}, "zone 0, after the races");
     end
     $display("gate_restart_sweep: %0d cases", cases);
   endtask
