@@ -41,15 +41,19 @@ class nrc_loop_test extends nrc_test_base;
     program_loops();
   endtask
 
-  // Windows, delays and gains of every zone at their register reset values
+  // Windows, delays and gains of every zone at their register reset values,
+  // as a freshly reset model holds them, so that a change of the reset
+  // table reaches the tests that read with it
   function void reset_zone_table();
+    nrc_model fresh = new();
     foreach (zone_table[z]) begin
-      logic [31:0] acq = reset_acq_gains(z);
-      logic [31:0] trk = reset_trk_gains(z);
-      zone_table[z][0]  = 0;
-      zone_table[z][1]  = reset_win_count(z);
-      zone_table[z][2]  = 6;
-      zone_table[z][3]  = reset_delay(z);
+      logic [31:0] cfg = fresh.reg_read(nrc_off_zone_cfg(z));
+      logic [31:0] acq = fresh.reg_read(nrc_off_zone_acq(z));
+      logic [31:0] trk = fresh.reg_read(nrc_off_zone_trk(z));
+      zone_table[z][0]  = cfg[8];
+      zone_table[z][1]  = cfg[15:12];
+      zone_table[z][2]  = cfg[19:16];
+      zone_table[z][3]  = cfg[27:24];
       zone_table[z][4]  = acq[7:0];
       zone_table[z][5]  = acq[12:8];
       zone_table[z][6]  = acq[23:16];
