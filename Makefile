@@ -189,9 +189,10 @@ mutants-draw:
 .PHONY: accept-acq
 
 # Detection quality at 2 million bits a point with the closed loops against
-# the floating-point receiver. The ratio counts every delivered data bit, and
-# the log states the failed sectors and their bits beside it, with the rms
-# timing jitter and its limit. BER_ARGS=+preset reads with the preset phase.
+# the floating-point receiver. The ratio counts the sectors framed correctly.
+# The log states beside it the failed sectors with their bits, the errors
+# over every delivered bit, and the rms timing jitter with its limit.
+# BER_ARGS=+preset reads with the preset phase.
 BER_ZONES  ?= 0 7 15
 BER_BITS   ?= 2000000
 BER_SEED   ?= 1
