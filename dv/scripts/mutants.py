@@ -6,7 +6,8 @@
 
 draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
       datapath lines, each with a fault from a fixed operator list. With
-      --only the lines are drawn from the named folders or files alone.
+      --only the lines are drawn from the named folders or files alone, and
+      with --limits only from ordering comparisons, each moved by one.
 apply writes a copy of the tree with one row applied, for an equivalence proof.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
@@ -44,6 +45,7 @@ UNIT_TESTS = {
 # files whose unit test does not exercise them
 FILE_TESTS = {
     "rtl/eq/nrc_eq_adapt.sv": ("tb_top", "lms_converge", "1"),
+    "rtl/frontend/nrc_delay_line.sv": ("tb_top", "delay_change", "1"),
 }
 
 # fixed operator list: (name, pattern, replacement)
@@ -55,6 +57,7 @@ OPERATORS = [
     ("lt-to-le", r"(?<![<>=!])<(?![<=])", "<="),
     ("gt-to-ge", r"(?<![<>=!-])>(?![>=])", ">="),
     ("ge-to-gt", r">=", ">"),
+    ("le-to-lt", r"<=", "<"),
     ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
     ("minus-to-plus", r"(?<![-:\[])-(?![-:>])", "+"),
     ("one-to-zero", r"1'b1", "1'b0"),
@@ -76,6 +79,9 @@ SKIP = re.compile(
 )
 STATEMENT = re.compile(r"(<=|[^=!<>]=[^=]|\bif\s*\(|\breturn\b|\?)")
 
+# comparisons whose fault moves a limit by one
+LIMIT_OPERATORS = ("lt-to-le", "le-to-lt", "gt-to-ge", "ge-to-gt")
+
 
 def rtl_files():
     files = []
@@ -88,7 +94,7 @@ def rtl_files():
     return sorted(files)
 
 
-def candidates(only=None):
+def candidates(only=None, limits=False):
     control, data = [], []
     for path in rtl_files():
         if only and not any(path == o.rstrip("/") or path.startswith(o.rstrip("/") + "/")
@@ -97,13 +103,19 @@ def candidates(only=None):
         unit = path.split(os.sep)[1] if path.count(os.sep) > 1 else "top"
         if unit not in UNIT_TESTS:
             continue
+        macro_depth = 0
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 stripped = text.strip()
-                if (not stripped or SKIP.search(stripped) or "NRC_" in stripped
-                        or not STATEMENT.search(stripped)):
+                # assertion macros can run over several lines
+                if "NRC_" in stripped or macro_depth > 0:
+                    macro_depth += stripped.count("(") - stripped.count(")")
                     continue
-                if not any(re.search(op[1], stripped) for op in OPERATORS):
+                if not stripped or SKIP.search(stripped) or not STATEMENT.search(stripped):
+                    continue
+                allowed = LIMIT_OPERATORS if limits else None
+                if not any(matches_of(op[0], op[1], stripped) for op in OPERATORS
+                           if allowed is None or op[0] in allowed):
                     continue
                 entry = f"{path}\t{number}"
                 (control if CONTROL_WORDS.search(stripped) else data).append(entry)
@@ -130,11 +142,29 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def mutate(text, rng):
-    options = [op for op in OPERATORS if re.search(op[1], text)]
+def comparison(text, match):
+    # A "<=" is a comparison inside parentheses, after a blocking "=", or in
+    # a continuous assignment or return; otherwise it is a nonblocking write.
+    before = text[:match.start()]
+    if match.group(0) != "<=":
+        return True
+    return (before.count("(") > before.count(")") or re.search(r"[^=!<>]=[^=]", before)
+            or re.match(r"\s*(assign|return)\b", before) is not None)
+
+
+def matches_of(name, pattern, text):
+    found = list(re.finditer(pattern, text))
+    if name == "le-to-lt":
+        found = [m for m in found if comparison(text, m)]
+    return found
+
+
+def mutate(text, rng, allowed=None):
+    options = [op for op in OPERATORS if matches_of(op[0], op[1], text)
+               and (allowed is None or op[0] in allowed)]
     rng.shuffle(options)
     for name, pattern, replacement in options:
-        matches = list(re.finditer(pattern, text))
+        matches = matches_of(name, pattern, text)
         match = matches[rng.randrange(len(matches))]
         new = text[:match.start()] + replacement + text[match.end():]
         if new != text:
@@ -145,7 +175,8 @@ def mutate(text, rng):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
-    control, data = candidates(args.only)
+    control, data = candidates(args.only, args.limits)
+    allowed = LIMIT_OPERATORS if args.limits else None
     rng = random.Random()
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for kind, pool, count in (("control", control, args.count // 2),
@@ -158,7 +189,7 @@ def draw(args):
                 text = handle.readlines()[int(number) - 1].strip()
             if (path, text) in taken:
                 continue
-            name, new = mutate(text, rng)
+            name, new = mutate(text, rng, allowed)
             if new is None:
                 continue
             unit = path.split(os.sep)[1]
@@ -271,6 +302,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--only", nargs="+", help="rtl folders or files to draw from")
+    draw_parser.add_argument("--limits", action="store_true",
+                             help="ordering comparisons only, each moved by one")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
