@@ -32,13 +32,16 @@ comma         := ,
 space         := $(subst ,, )
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
-.PHONY: all ci lint test elab formal formal-compactor formal-skid formal-adapt formal-servo-gate \
-        formal-servo-scale mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1 \
+.PHONY: all ci lint test elab formal formal-compactor formal-nco formal-skid-order formal-skid \
+        formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet formal-equiv mutants mutants-draw synth clean benches $(BENCHES) accept-ber accept-uc1 \
         coverage coverage-report
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+# CI keeps going past a failing stage, so one run reports every stage, and
+# still fails when any of them failed
+ci:
+	$(MAKE) --no-print-directory -k lint elab coverage formal mutants
 
 # ------------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -77,34 +80,39 @@ test: benches
 	    --build $(BUILD)/sim --jobs $(JOBS)
 
 # ------------------------------------------------------------------------------
-# Coverage: RTL lines, branches and cover points over the test list (outside
-# CI). Only the benches that hold RTL are run. The report drops points outside
-# rtl/ and reads waivers from COV_WAIVERS, each with its reason.
+# Coverage: RTL lines, branches and cover points over the whole test list
 # ------------------------------------------------------------------------------
+# CI runs the list once, on benches built with coverage, and a test passes or
+# fails as in make test. The report counts files under rtl/ only and reads its
+# waivers from COV_WAIVERS, each with its reason. The property checkers of the
+# proofs are bound into tb_top here.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD    := $(BUILD)/cov
 COV_MIN      ?= 90
 COV_WAIVERS  := dv/tests/coverage_waivers.txt
-COV_RTL      := tb_top tb_det tb_interp tb_servo
-COV_BENCHES  := $(addprefix cov-,$(COV_RTL))
+COV_BENCHES  := $(addprefix cov-,$(BENCHES))
 COV_FLAGS    := --coverage-line --coverage-user dv/tb/coverage.vlt
+COV_BINDS    := dv/formal/nco/nrc_nco_checker.sv dv/formal/skid/nrc_skid_checker.sv \
+                dv/formal/binds.sv
+cov_tb_top_EXTRA := $(COV_BINDS)
 
 $(COV_BENCHES): cov-%:
 	@mkdir -p $(COV_BUILD)/sim/$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_FLAGS) --top-module $* -f $($*_F) \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_FLAGS) --top-module $* -f $($*_F) $(cov_$*_EXTRA) \
 	    -Mdir $(COV_BUILD)/sim/$* -o V$* > $(COV_BUILD)/sim/$*/build.log 2>&1 \
 	    || { tail -40 $(COV_BUILD)/sim/$*/build.log; exit 1; }
 
 coverage: $(COV_BENCHES)
-	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/tests_failed; mkdir -p $(COV_BUILD)/data
+	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/tests_failed $(COV_BUILD)/merged.dat
+	@mkdir -p $(COV_BUILD)/data
 	$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) \
-	    --build $(COV_BUILD)/sim --jobs $(JOBS) --only $(subst $(space),$(comma),$(COV_RTL)) \
-	    --coverage $(COV_BUILD)/data \
+	    --build $(COV_BUILD)/sim --jobs $(JOBS) --coverage $(COV_BUILD)/data \
 	    || touch $(COV_BUILD)/tests_failed
 	$(MAKE) --no-print-directory coverage-report
 	@! test -e $(COV_BUILD)/tests_failed || { echo "coverage: listed tests failed"; exit 1; }
 
 coverage-report:
+	@ls $(COV_BUILD)/data/*.dat > /dev/null || { echo "coverage: FAIL, no data files"; exit 1; }
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
 	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 \
 	    $(COV_BUILD)/merged.dat > /dev/null
@@ -112,20 +120,33 @@ coverage-report:
 	    --waivers $(COV_WAIVERS) --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
 
 # ------------------------------------------------------------------------------
-# Formal: compactor bit conservation at two lanes, the skid buffer, the LMS
-# update stage and the servo estimator against mutants 22, 41 and 40 by
-# k-induction from reset, and the servo scale operands against mutant 38
+# Formal proofs
 # ------------------------------------------------------------------------------
+# Compactor bit conservation at two lanes, the NCO phase range and the skid
+# buffer's beat order and overflow rule. Then the mutant proofs: the skid
+# buffer, the LMS update stage and the servo estimator against rows 22, 41
+# and 40 by k-induction from reset, and the servo scale operands against
+# row 38.
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
 GATE_MUTANT  := $(BUILD)/formal/gate_mutant
+DELAY_MUTANT := $(BUILD)/formal/delay_mutant
 SCALE_MUTANT := $(BUILD)/formal/scale_mutant
 
-formal: formal-compactor formal-skid formal-adapt formal-servo-gate formal-servo-scale
+formal: formal-compactor formal-nco formal-skid-order formal-skid formal-adapt formal-servo-gate \
+        formal-servo-scale formal-delay-quiet formal-equiv
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
 	sby -f -d $(BUILD)/formal/compactor dv/formal/compactor/compactor.sby
+
+formal-nco:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/nco dv/formal/nco/nco.sby
+
+formal-skid-order:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/skid_order dv/formal/skid/skid.sby
 
 formal-skid:
 	@mkdir -p $(BUILD)/formal
@@ -134,6 +155,14 @@ formal-skid:
 	    > $(BUILD)/formal/nrc_skid_mutant.sv
 	NRC_SKID_MUTANT=$(abspath $(BUILD)/formal/nrc_skid_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/skid_reset dv/formal/skid/skid_reset.sby
+
+formal-delay-quiet:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 43 $(DELAY_MUTANT)
+	sed 's/^module nrc_delay_line$$/module nrc_delay_line_mutant/' \
+	    $(DELAY_MUTANT)/rtl/frontend/nrc_delay_line.sv > $(BUILD)/formal/nrc_delay_line_mutant.sv
+	NRC_DELAY_MUTANT=$(abspath $(BUILD)/formal/nrc_delay_line_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/delay_quiet dv/formal/delay_quiet/delay_quiet.sby
 
 formal-adapt:
 	@mkdir -p $(BUILD)/formal
@@ -162,6 +191,33 @@ SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
                  proc; memory -nomap; setundef -zero; opt -full; async2sync; \
                  equiv_make nrc_servo_out nrc_servo_out_mutant equiv; hierarchy -top equiv; \
                  equiv_simple -seq 2; equiv_induct; equiv_status -assert
+
+# Rows proved equal to the original by equivalence induction, each with its
+# module, its file and the sources it needs
+EQUIV_ROWS       := 44 49
+equiv_44_MODULE  := nrc_delay_line
+equiv_44_FILE    := rtl/frontend/nrc_delay_line.sv
+equiv_44_SOURCES := rtl/common/nrc_pkg.sv
+equiv_49_MODULE  := nrc_servo_out
+equiv_49_FILE    := rtl/servo/nrc_servo_out.sv
+equiv_49_SOURCES := $(SCALE_SOURCES)
+
+EQUIV_SCRIPT = read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) $(equiv_$*_FILE) \
+                   --top $(equiv_$*_MODULE); \
+               read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) \
+                   $(BUILD)/formal/equiv_$*.sv --top $(equiv_$*_MODULE)_mutant; \
+               proc; memory -nomap; opt -full; async2sync; \
+               equiv_make $(equiv_$*_MODULE) $(equiv_$*_MODULE)_mutant equiv; hierarchy -top equiv; \
+               equiv_simple -seq 2; equiv_induct; equiv_status -assert
+
+formal-equiv: $(addprefix formal-equiv-,$(EQUIV_ROWS))
+
+formal-equiv-%:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply $* $(BUILD)/formal/equiv_$*_tree
+	sed 's/^module $(equiv_$*_MODULE)$$/module $(equiv_$*_MODULE)_mutant/' \
+	    $(BUILD)/formal/equiv_$*_tree/$(equiv_$*_FILE) > $(BUILD)/formal/equiv_$*.sv
+	yosys -q -l $(BUILD)/formal/equiv_$*.log -p "$(EQUIV_SCRIPT)"
 
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
