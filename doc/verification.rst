@@ -443,28 +443,37 @@ model after 25 to 310 sectors, with adaptation on or off.
 Coverage
 ========
 
-``make coverage`` builds the benches that hold RTL (``tb_top``, ``tb_det``,
-``tb_interp`` and ``tb_servo``) with Verilator line, branch and user
-coverage, runs their tests from ``dv/tests/tests.txt`` with one coverage file
-a test, merges the files with ``verilator_coverage`` and prints the figures
-of every RTL folder. Testbench and model code carry no coverage points
-(``dv/tb/coverage.vlt``), and the report counts only files under ``rtl/``. A
-line is hit when every block that holds it was reached in at least one
-instance. Verilator places points on statements in procedural blocks and
-functions, so continuous assignments carry none, and the arms of a ``case``
-count as lines and not as branches. A failing test stops before it writes
-its coverage file and adds nothing to the figures.
+``make coverage`` is the test stage of ``make ci``. It builds the six benches
+once with Verilator line and user coverage, runs every line of
+``dv/tests/tests.txt`` once on that build with one coverage file a test,
+merges the files with ``verilator_coverage`` and prints the figures of every
+RTL folder. A test passes or fails exactly as in ``make test``, and a
+failure of a test listed in ``dv/tests/known_issues.txt`` is reported but
+does not fail the run. ``make test`` builds the benches without coverage and
+is kept for local use. Testbench and model code carry no coverage points
+(``dv/tb/coverage.vlt``), and the report counts only files under ``rtl/``.
+Branches are the ``if`` arms that Verilator's line coverage marks. A line is
+hit when every block that holds it was reached in at least one instance.
+Verilator places points on statements in procedural blocks and functions,
+so continuous assignments carry none, and the arms of a ``case`` count as
+lines and not as branches. A failing test stops before it writes its
+coverage file and adds nothing to the figures, and a passing test that
+writes no coverage file fails.
 
 The target fails when line or branch coverage of the RTL is below 90 %, when
-a cover point in the RTL is never hit, when a listed test fails, or when the
-data cannot be read. Waivers are kept in ``dv/tests/coverage_waivers.txt``
+a cover point in the RTL is neither hit nor waived, when a test fails that is
+not a known issue, or when no coverage file is written or one cannot be
+read. ``make ci`` goes on to the formal and mutant stages after a failed
+coverage stage and fails at the end. Waivers are kept in ``dv/tests/coverage_waivers.txt``
 as a file, a line range, an optional arm and a reason. They cover functions
 that are evaluated only at elaboration, the failure return of an elaboration
 check, and an illegal state code.
 
-The figures of the last run (``make coverage``), with the waivers applied,
-are given in the following table. The run takes about 7.5 minutes with two
-jobs, of which 6.3 minutes are spent building.
+The figures of the last run (``make coverage JOBS=3``), with the waivers
+applied, are given in the following table. All 110 tests ran, 107 passed and
+the three known issues failed. On the shared development machine the
+coverage build of the six benches took 31.6 minutes with three jobs, and the
+tests and the report 3.2 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -532,9 +541,8 @@ line, which is taken whenever the delay is zero, as it is after a reset. The
 figures count them as missed.
 
 No row of the test plan names a cover point. The RTL holds the six ``NRC_COVER``
-points listed in the following table (hits from an earlier run, and from
-``loop_saturation`` for the gain point), and the testbench has no
-covergroups or cover properties of its own.
+points listed in the following table, with their hits in the same run, and
+the testbench has no covergroups or cover properties of its own.
 
 .. list-table::
    :header-rows: 1
@@ -545,16 +553,16 @@ covergroups or cover properties of its own.
      - Hits in the last run
    * - ``DelayGrows_C``
      - ``nrc_delay_line``
-     - 150
+     - 196
    * - ``DelayShrinks_C``
      - ``nrc_delay_line``
-     - 70
+     - 88
    * - ``LoadTaken_C``
      - ``nrc_nco``
-     - 850
+     - 1120
    * - ``FullWord_C``
      - ``nrc_nco``
-     - 55576
+     - 94411
    * - ``GainErrSaturates_C``
      - ``nrc_timing_loop``
      - 4337 (``loop_saturation``)
@@ -565,8 +573,81 @@ covergroups or cover properties of its own.
 ``LockSumSaturates_C`` marks a word sum of slicer error magnitudes above
 2047. With the PR4 and EPR4 targets a word sum stays below that, and only a
 target with larger coefficients and a large unit could reach it, which no
-test programs yet. The point is never hit, so the run fails although both
-totals are above 90 %.
+test programs yet. The point is not waived. It is never hit, so
+``make coverage`` and therefore ``make ci`` fail although both totals are
+above 90 %.
+
+Formal proofs
+=============
+
+The proofs run in SymbiYosys with the ``read_slang`` front end of Yosys,
+which takes immediate assertions only. Each harness therefore states its
+properties as immediate assertions under ``FORMAL``, and the same properties
+run in simulation as concurrent assertions, either in the unit or in a
+checker that ``dv/formal/binds.sv`` binds into ``tb_top`` for the coverage
+build of ``make ci``. Every proof starts from a reset in the first cycle,
+with reset free afterwards, and every input not named below is free. A
+proof that fails or is left undecided fails ``make formal``.
+
+The proofs of the design are listed in the following table. The times were
+measured on the shared development machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 40 20
+
+   * - Target
+     - Unit
+     - Property
+     - Method
+   * - ``formal-compactor``
+     - ``nrc_compactor``, two lanes of 3 bits
+     - Every sample leaves once, in order, and a full word leaves as soon
+       as one is held
+     - ``abc pdr``
+   * - ``formal-nco``
+     - ``nrc_nco``
+     - Phase below the step, held and load steps within the clamp range,
+       3 to 8 bits in every running word
+     - k-induction, depth 2, 16 s
+   * - ``formal-skid-order``
+     - ``nrc_skid``
+     - Written beats leave in order, unchanged, none lost or repeated, and
+       beats are dropped and overflow ends written exactly as the output
+       buffer rule allows
+     - k-induction, depth 2, 23 s
+
+The NCO proof assumes that the loop and flywheel steps lie in the clamp
+range of the loop filter, 0x400000 to 0x900000, and that a load phase is
+below the registered load step. The load step and the hold input are free,
+and the NCO clamps the load step itself. The acquisition machine loads
+``(rho·S) >> 16`` and a preset loads ``(PHASE_PRESET·S) >> 16``, both below
+``S``, so the assumption covers every load and preset it can apply. The
+checker ``nrc_nco_checker`` asserts ``phase_q < step_q``, which is the phase
+``P/step`` in [0, 1) of the word that left it, both steps in range, and
+3 to 8 bits in every word once the NCO runs. In simulation its assumptions
+are checked as assertions in every ``tb_top`` test.
+
+The skid buffer proof follows one written beat, chosen freely by the solver,
+by the count of beats ahead of it. The beat must stay held until it leaves
+and must leave unchanged at its place, and the count of held beats must
+equal the fill of the buffer and never exceed eight. On the input side, a
+beat is either accepted unchanged or dropped. It may be dropped only when
+eight beats are held, when its packet has already lost a beat or when an
+overflow end is still owed, and it is always dropped in the last two cases.
+Each packet that loses a beat owes one end beat. Every end beat written is
+owed and carries TKEEP 0x00, TLAST, BAD and cause OVERFLOW, with SOP when no
+beat of its packet was accepted. The proof assumes well-formed input
+packets and fewer than 255 owed ends, the range of the counter of waiting
+attempts. For the induction the checker's bookkeeping is tied to the
+buffer's registers, and the followed beat to its queue entry. In ``tb_top``
+the checker follows every written beat in turn.
+
+Each proof was run once against a broken design or environment and did not
+pass. The NCO proof was run with the loop step allowed below 0x400000 and
+with the load phase left free. The skid buffer proof was run with the wrong
+SOP on the overflow end, with a ninth beat accepted and with a pop skipped
+by the queue.
 
 Mutants
 =======
