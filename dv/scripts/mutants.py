@@ -9,6 +9,7 @@ draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
       --only the lines are drawn from the named folders or files alone, and
       with --limits only from ordering comparisons, each moved by one.
 apply writes a copy of the tree with one row applied, for an equivalence proof.
+check lists the rows whose line is no longer in its file.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
       wall-clock time-out is not a kill. The test output of each row is kept
@@ -240,7 +241,13 @@ def run_row(row, build, makefile_jobs):
     # time of these short runs.
     build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", "OPT=-O0",
                  row["bench"]]
-    if subprocess.run(build_cmd, capture_output=True).returncode != 0:
+    # Most generated files are the same in every row, so a compiler cache
+    # shared by the rows skips most of each build.
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(build, "ccache"),
+                   CCACHE_NOHASHDIR="1", CCACHE_BASEDIR=build)
+    if subprocess.run(build_cmd, capture_output=True, env=env).returncode != 0:
         return row, "no build"
     binary = os.path.join(work, "build", "sim", row["bench"], "V" + row["bench"])
     try:
@@ -264,6 +271,8 @@ def run(args):
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {l.split("#")[0].strip() for l in handle if l.split("#")[0].strip()}
+    if args.rows:
+        rows = [r for r in rows if r["id"] in args.rows]
     selected = [r for r in rows if r["unit"] in enabled and "equivalent:" not in r["note"]]
     proved = [r for r in rows if r["unit"] in enabled and "equivalent:" in r["note"]]
     skipped = len(rows) - len(selected) - len(proved)
@@ -296,6 +305,16 @@ def run(args):
     return 1 if (survived or errors or not selected) else 0
 
 
+def check(args):
+    gone = 0
+    for row in read_table():
+        if not os.path.exists(row["file"]) or locate(row["file"], row)[1] is None:
+            gone += 1
+            print(f"line gone: mutant {row['id']} {row['file']}:{row['line']} '{row['old']}'")
+    print(f"{gone} rows whose line is gone")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -307,6 +326,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--rows", nargs="+", help="row ids to run, every row by default")
+    sub.add_parser("check")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("folder")
@@ -314,6 +335,8 @@ def main():
     if args.command == "apply":
         row = {r["id"]: r for r in read_table()}[args.id]
         return 0 if make_copy(row, args.folder) else 1
+    if args.command == "check":
+        return check(args)
     return draw(args) if args.command == "draw" else run(args)
 
 
