@@ -280,9 +280,10 @@ def run(args):
         print(f"EQUIV    mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['note']})")
     os.makedirs(args.build, exist_ok=True)
     killed = survived = errors = waived = known = 0
-    workers = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 2), selected):
+    # One make job a row and one row a job keep the cores busy through the
+    # serial parts of each row, which are verilation, linking and the test.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 1), selected):
             tag = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
             if outcome == "killed":
                 killed += 1
