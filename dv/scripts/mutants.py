@@ -47,6 +47,9 @@ UNIT_TESTS = {
 FILE_TESTS = {
     "rtl/eq/nrc_eq_adapt.sv": ("tb_top", "lms_converge", "1"),
     "rtl/frontend/nrc_delay_line.sv": ("tb_top", "delay_change", "1"),
+    "rtl/seq/nrc_correlator.sv": ("tb_top", "loop_response", "1"),
+    "rtl/seq/nrc_acq_fit.sv": ("tb_top", "loop_response", "1"),
+    "rtl/seq/nrc_acq_slot.sv": ("tb_top", "loss_of_lock", "1"),
 }
 
 # fixed operator list: (name, pattern, replacement)
