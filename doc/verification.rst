@@ -643,6 +643,41 @@ attempts. For the induction the checker's bookkeeping is tied to the
 buffer's registers, and the followed beat to its queue entry. In ``tb_top``
 the checker follows every written beat in turn.
 
+The proofs that settle mutant rows are listed in the following table. Each
+takes its mutant from the table with ``mutants.py apply``, and section
+`Mutants`_ gives the argument of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Target
+     - Row
+     - Method
+   * - ``formal-skid``
+     - 22
+     - Miter of the skid buffers, k-induction at depth 4
+   * - ``formal-adapt``
+     - 41
+     - Miter of the LMS update stages, k-induction at depth 1
+   * - ``formal-servo-gate``
+     - 40
+     - Miter of the servo estimators behind the front end, k-induction at
+       depth 1
+   * - ``formal-servo-scale``
+     - 38
+     - Induction on the design, a failing bounded check on the mutant, and
+       ``equiv_induct`` with undefined bits read as zero
+   * - ``formal-delay-quiet``
+     - 43
+     - Miter of the delay lines, k-induction at depth 1
+   * - ``formal-equiv-44``, ``formal-equiv-49``
+     - 44, 49
+     - ``equiv_simple`` and ``equiv_induct`` against the original
+
+``make formal JOBS=3`` passed every proof in 7.9 minutes on the shared
+development machine.
+
 Each proof was run once against a broken design or environment and did not
 pass. The NCO proof was run with the loop step allowed below 0x400000 and
 with the load phase left free. The skid buffer proof was run with the wrong
@@ -659,7 +694,9 @@ with its fault taken from a fixed operator list. A row holds the file, line,
 old and new text, and the bench, test and seed that should catch it.
 ``make mutants`` applies each row to a copy of the tree, builds the row's
 bench and runs its test, and keeps the test output in ``m<id>.log`` in the
-build folder. A mutant is killed when the test fails, its assertions fire or
+build folder. Rows run side by side, one make job each, and their builds
+share a ``ccache`` compiler cache in the build folder, which ``.ci/run``
+installs. A mutant is killed when the test fails, its assertions fire or
 its cycle watchdog expires. A build error or a wall-clock time-out is not a
 kill. The units whose own tests pass are listed in ``dv/mutants/enabled.txt``,
 and only their rows run.
@@ -668,7 +705,11 @@ The table is committed before a run. When a file is split and a line moves
 unchanged, its row is pointed at the new file and line with the same old and
 new text. A row leaves the table only when it does not build or its line is
 gone, and later draws only add rows. ``mutants.py draw --only`` limits a draw
-to named folders or files when a unit joins. Rows 37 to 40 were drawn in the
+to named folders or files when a unit joins. ``mutants.py draw --limits``
+takes only lines with an ordering comparison and moves its limit by one
+(``<`` and ``<=``, ``>`` and ``>=`` exchanged), which places off-by-one faults
+at the window, delay, tolerance and pointer limits. ``mutants.py check``
+lists the rows whose line is gone. Rows 37 to 40 were drawn in the
 servo estimator, and rows 41 and 42 in the equalizer adaptation, which run
 ``tb_top lms_converge``.
 
@@ -759,6 +800,18 @@ stage reads only queue entries that were written, so equal inputs from reset
 give equal ports. Fed with a free sideband gate instead of the front-end
 register, the same miter fails at step 0, which is the only way
 ``tb_servo`` could have killed the row.
+
+Row 43 widens the loop that forms ``line_quiet`` in the delay line to one
+entry past the delay in use. The signal feeds only the assertion that a
+delay change finds the line quiet, and a change needs 12 words with the read
+gate low, which are all the entries either loop reads.
+``make formal-delay-quiet`` proves on a miter of the two delay lines, by
+k-induction at depth 1 from reset, that the outputs agree and that the
+mutant's check never fails. Rows 44 and 49 move a clamp limit onto the
+clamp value itself (a DELAY of 12 becomes 12, a burst value of 0 becomes 0).
+``make formal-equiv-44`` and ``make formal-equiv-49`` prove each equal to
+the original with ``equiv_simple`` and ``equiv_induct``. The same recipe
+fails on row 51, which is not equivalent, with 87 unproven cells.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
 rewritten, and rows 31 to 36 were drawn in their place.
