@@ -469,6 +469,12 @@ as a file, a line range, an optional arm and a reason. They cover functions
 that are evaluated only at elaboration, the failure return of an elaboration
 check, and an illegal state code.
 
+A whole ``.ci/run`` on a fresh clone with an empty ``HOME`` and ``JOBS=3``
+took 36.0 minutes on the shared development machine, of which lint and
+elaboration took about 2 minutes, the coverage stage 13, the proofs 3.5 and
+the mutants 18. It failed only on the cover point ``LockSumSaturates_C``
+described below.
+
 The figures of the last run (``make coverage JOBS=3``), with the waivers
 applied, are given in the following table. All 110 tests ran, 107 passed and
 the three known issues failed. On the shared development machine the
