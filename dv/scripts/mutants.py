@@ -6,8 +6,10 @@
 
 draw  adds rows to dv/mutants/mutants.tsv, half on control lines and half on
       datapath lines, each with a fault from a fixed operator list. With
-      --only the lines are drawn from the named folders or files alone.
+      --only the lines are drawn from the named folders or files alone, and
+      with --limits only from ordering comparisons, each moved by one.
 apply writes a copy of the tree with one row applied, for an equivalence proof.
+check lists the rows whose line is no longer in its file.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
       wall-clock time-out is not a kill. The test output of each row is kept
@@ -44,6 +46,10 @@ UNIT_TESTS = {
 # files whose unit test does not exercise them
 FILE_TESTS = {
     "rtl/eq/nrc_eq_adapt.sv": ("tb_top", "lms_converge", "1"),
+    "rtl/frontend/nrc_delay_line.sv": ("tb_top", "delay_change", "1"),
+    "rtl/seq/nrc_correlator.sv": ("tb_top", "loop_response", "1"),
+    "rtl/seq/nrc_acq_fit.sv": ("tb_top", "loop_response", "1"),
+    "rtl/seq/nrc_acq_slot.sv": ("tb_top", "loss_of_lock", "1"),
 }
 
 # fixed operator list: (name, pattern, replacement)
@@ -55,6 +61,7 @@ OPERATORS = [
     ("lt-to-le", r"(?<![<>=!])<(?![<=])", "<="),
     ("gt-to-ge", r"(?<![<>=!-])>(?![>=])", ">="),
     ("ge-to-gt", r">=", ">"),
+    ("le-to-lt", r"<=", "<"),
     ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
     ("minus-to-plus", r"(?<![-:\[])-(?![-:>])", "+"),
     ("one-to-zero", r"1'b1", "1'b0"),
@@ -76,6 +83,9 @@ SKIP = re.compile(
 )
 STATEMENT = re.compile(r"(<=|[^=!<>]=[^=]|\bif\s*\(|\breturn\b|\?)")
 
+# comparisons whose fault moves a limit by one
+LIMIT_OPERATORS = ("lt-to-le", "le-to-lt", "gt-to-ge", "ge-to-gt")
+
 
 def rtl_files():
     files = []
@@ -88,7 +98,7 @@ def rtl_files():
     return sorted(files)
 
 
-def candidates(only=None):
+def candidates(only=None, limits=False):
     control, data = [], []
     for path in rtl_files():
         if only and not any(path == o.rstrip("/") or path.startswith(o.rstrip("/") + "/")
@@ -97,13 +107,19 @@ def candidates(only=None):
         unit = path.split(os.sep)[1] if path.count(os.sep) > 1 else "top"
         if unit not in UNIT_TESTS:
             continue
+        macro_depth = 0
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 stripped = text.strip()
-                if (not stripped or SKIP.search(stripped) or "NRC_" in stripped
-                        or not STATEMENT.search(stripped)):
+                # assertion macros can run over several lines
+                if "NRC_" in stripped or macro_depth > 0:
+                    macro_depth += stripped.count("(") - stripped.count(")")
                     continue
-                if not any(re.search(op[1], stripped) for op in OPERATORS):
+                if not stripped or SKIP.search(stripped) or not STATEMENT.search(stripped):
+                    continue
+                allowed = LIMIT_OPERATORS if limits else None
+                if not any(matches_of(op[0], op[1], stripped) for op in OPERATORS
+                           if allowed is None or op[0] in allowed):
                     continue
                 entry = f"{path}\t{number}"
                 (control if CONTROL_WORDS.search(stripped) else data).append(entry)
@@ -130,11 +146,29 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def mutate(text, rng):
-    options = [op for op in OPERATORS if re.search(op[1], text)]
+def comparison(text, match):
+    # A "<=" is a comparison inside parentheses, after a blocking "=", or in
+    # a continuous assignment or return; otherwise it is a nonblocking write.
+    before = text[:match.start()]
+    if match.group(0) != "<=":
+        return True
+    return (before.count("(") > before.count(")") or re.search(r"[^=!<>]=[^=]", before)
+            or re.match(r"\s*(assign|return)\b", before) is not None)
+
+
+def matches_of(name, pattern, text):
+    found = list(re.finditer(pattern, text))
+    if name == "le-to-lt":
+        found = [m for m in found if comparison(text, m)]
+    return found
+
+
+def mutate(text, rng, allowed=None):
+    options = [op for op in OPERATORS if matches_of(op[0], op[1], text)
+               and (allowed is None or op[0] in allowed)]
     rng.shuffle(options)
     for name, pattern, replacement in options:
-        matches = list(re.finditer(pattern, text))
+        matches = matches_of(name, pattern, text)
         match = matches[rng.randrange(len(matches))]
         new = text[:match.start()] + replacement + text[match.end():]
         if new != text:
@@ -145,7 +179,8 @@ def mutate(text, rng):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
-    control, data = candidates(args.only)
+    control, data = candidates(args.only, args.limits)
+    allowed = LIMIT_OPERATORS if args.limits else None
     rng = random.Random()
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for kind, pool, count in (("control", control, args.count // 2),
@@ -158,7 +193,7 @@ def draw(args):
                 text = handle.readlines()[int(number) - 1].strip()
             if (path, text) in taken:
                 continue
-            name, new = mutate(text, rng)
+            name, new = mutate(text, rng, allowed)
             if new is None:
                 continue
             unit = path.split(os.sep)[1]
@@ -209,7 +244,13 @@ def run_row(row, build, makefile_jobs):
     # time of these short runs.
     build_cmd = ["make", "-C", work, "BUILD=build", f"JOBS={makefile_jobs}", "OPT=-O0",
                  row["bench"]]
-    if subprocess.run(build_cmd, capture_output=True).returncode != 0:
+    # Most generated files are the same in every row, so a compiler cache
+    # shared by the rows skips most of each build.
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(build, "ccache"),
+                   CCACHE_NOHASHDIR="1", CCACHE_BASEDIR=build)
+    if subprocess.run(build_cmd, capture_output=True, env=env).returncode != 0:
         return row, "no build"
     binary = os.path.join(work, "build", "sim", row["bench"], "V" + row["bench"])
     try:
@@ -233,6 +274,8 @@ def run(args):
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {l.split("#")[0].strip() for l in handle if l.split("#")[0].strip()}
+    if args.rows:
+        rows = [r for r in rows if r["id"] in args.rows]
     selected = [r for r in rows if r["unit"] in enabled and "equivalent:" not in r["note"]]
     proved = [r for r in rows if r["unit"] in enabled and "equivalent:" in r["note"]]
     skipped = len(rows) - len(selected) - len(proved)
@@ -240,9 +283,10 @@ def run(args):
         print(f"EQUIV    mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['note']})")
     os.makedirs(args.build, exist_ok=True)
     killed = survived = errors = waived = known = 0
-    workers = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 2), selected):
+    # One make job a row and one row a job keep the cores busy through the
+    # serial parts of each row, which are verilation, linking and the test.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 1), selected):
             tag = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
             if outcome == "killed":
                 killed += 1
@@ -265,15 +309,29 @@ def run(args):
     return 1 if (survived or errors or not selected) else 0
 
 
+def check(args):
+    gone = 0
+    for row in read_table():
+        if not os.path.exists(row["file"]) or locate(row["file"], row)[1] is None:
+            gone += 1
+            print(f"line gone: mutant {row['id']} {row['file']}:{row['line']} '{row['old']}'")
+    print(f"{gone} rows whose line is gone")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--only", nargs="+", help="rtl folders or files to draw from")
+    draw_parser.add_argument("--limits", action="store_true",
+                             help="ordering comparisons only, each moved by one")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--rows", nargs="+", help="row ids to run, every row by default")
+    sub.add_parser("check")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("folder")
@@ -281,6 +339,8 @@ def main():
     if args.command == "apply":
         row = {r["id"]: r for r in read_table()}[args.id]
         return 0 if make_copy(row, args.folder) else 1
+    if args.command == "check":
+        return check(args)
     return draw(args) if args.command == "draw" else run(args)
 
 
