@@ -17,7 +17,9 @@ requirements and the plan, working concrete cases through it. Each fault they
 could show is listed in the following table with its fix and the test that
 covers it. A later reading of the plan added rows R1 to R6. Rows 15 to 24
 come from the review of the change that moved acquisition ahead of the data
-path, section `Acquisition change`_.
+path, section `Acquisition change`_, and rows 25 to 31 from the review of the
+change to the loop gains, the fit, the restarts and the interpolator, section
+`Gain, fit and restart change`_.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +267,132 @@ the specification as built. The findings are listed in the following table.
        counts up to 15.
      - ``split_top``
 
+Gain, fit and restart change
+============================
+
+The change made the loop-gain exponents signed, left a first search window
+of low magnitude out of the fit, defined the outcomes of restarts and zone
+writes, bounded the attempts in flight at eight and replaced the
+interpolator table and sample widths. It was reviewed against the
+requirements, the specification and the design notes. For a start on the
+word on which the read gate rises, the load with the gate 8 bits into the
+preamble lies at preamble bit 101 in zone 15 and at bit 118.5 in zone 1,
+the tightest zone. The nine-slot loop delay and the 64-word latency of the
+reset zone table are unchanged by the change, and starts at least 19 words
+apart are never held by the count of attempts in flight. With KI 255 and EI
+-16 a word sum of 129 saturates the integral term, and the step clamp then
+holds the NCO at 1 or 2.25 samples per bit, which is a defined outcome. A
+fall and rise within the last window of a search, a second restart within
+eight words and a load in the slot of a gate event also give the outcomes
+that the specification states. The faults found are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - A held start does not follow 12 words with the read gate low, so
+       ``D_u`` keeps the old delay. After a zone-0 sector (DELAY 5),
+       CTRL.ZONE = 15 written at the capture edge of the rise word holds the
+       start for three words, and the zone-15 sector runs with a delay of 5.
+       Its load word lies 19 words after the start word in place of 12,
+       which is 22 words after the rise word and at preamble bit 162 to 179.
+       The mark then starts before the found index and the sector ends
+       SYNC_MISS. A hold of one word has the same effect. From zone 15 to
+       zone 0 the delay stays 12, and the zone-0 latency of 64 words becomes
+       71.
+     - High
+     - The delay test counts the 12 words before the read-gate rise that
+       leads to the start, and the words skipped or repeated by a change are
+       stated to be words before the start word.
+     - Open. ``held_start_delay`` is needed, which writes CTRL.ZONE at the
+       rise edge after a 12-word gap from zone 0 to 15 and back and checks
+       STATUS.DELAY, the sector and the latency of every bit.
+   * - 26
+     - The three-word hold after a zone write delays the load by up to three
+       words. With the gate 8 bits into the preamble the load word of zone 1
+       lies at preamble bit 118.5 (26 words of 4.25 bits after the start
+       word), and a write of a field of the zone at the rise edge moves it to
+       bit 131. The mark then starts before the found index and the sector
+       ends SYNC_MISS. Zones 0 to 4 and 6 to 9 reach or pass bit 128 in the
+       same way.
+     - High
+     - CTRL.ZONE, PHASE_PRESET and the fields of the selected zone must be
+       written at least three words before the read gate rises, and a start
+       held by a later write is stated to have no load deadline.
+     - Open. ``held_start_budget`` is needed, which writes a zone field 0 to
+       4 words before the rise with the gate 8 bits into the preamble in
+       zones 1 and 15 and checks the load against the mark.
+   * - 27
+     - A zone change clears FREQ_VALID, but the good packet of the previous
+       sector completes later and sets it again. With CTRL.ZONE = 15 written
+       during the last zone-0 sector or just after its gate fall, the next
+       zone-15 start keeps ``B`` = 0x800000 in place of 0x421084. The 13
+       words up to the load give 52 bits in place of 101, so with the gate 8
+       bits into the preamble the mark lies at ``B + 71``, below SYNC_WIN.LO
+       of 96, and the sector ends SYNC_MISS, as in row 20.
+     - High
+     - A packet sets the flag only when no change of CTRL.ZONE has been
+       applied since its attempt started.
+     - Open. ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
+       during a good zone-0 sector and after its gate fall and checks that
+       a zone-15 sector 100 words later loads the zone step and is read.
+   * - 28
+     - The per-zone reset values still hold gains of the unsigned exponents
+       (ZONE_ACQ0 0x00FF00FF, KI 255), so the signed exponents change
+       nothing at reset. Zone 0 then pulls in 0.100 %, and a load that
+       leaves 0.12 %, as in the failed sectors of ``make accept-uc1``,
+       slips. The replayed loads of the design notes give 20 slips in 256
+       with these gains against 3 with ``KI = 166·2^4``.
+     - High
+     - The reset table and the design-notes table give every zone the
+       signed-exponent gains derived by ``loop_gains.py``, for zone 0
+       ZONE_ACQ0 0x1CA61FCE and ZONE_TRK0 0x01930189.
+     - ``acq_stats``, ``uc1_random`` and ``track_jitter``, whose failures
+       with the present gains are known issues
+   * - 29
+     - The interpolator output now ends at the ADC range after the DC term
+       is removed. With a DC estimate of +4 LSB an ADC sample of -32 gives
+       ``acc`` = -9216 and ``y = sat_8(-144)`` = -128, so the lowest 4 LSB
+       of the ADC range are lost whenever the AFE has an offset. The
+       previous S7.4 output kept them.
+     - Low
+     - ``y = sat_9(round_6(acc))`` (S6.2), one integer bit above the ADC
+       range, with the equalizer formula unchanged.
+     - Open. ``ber_dc_offset`` is needed, a ``ber_point`` run at 20 dB with
+       an AFE offset of 4 LSB and the signal at the ADC range, against the
+       floating-point receiver.
+   * - 30
+     - The start hold and the clear of FREQ_VALID follow a change of
+       CTRL.ZONE or of a zone field, but a write of the value already held is
+       not defined as one. A CTRL write at the rise edge that sets ADAPT_EN
+       and rewrites the same ZONE can start the attempt on the rise word or
+       three words later and can keep or clear the flag, so the model and
+       the RTL can differ in ``B`` and in the start's frequency.
+     - Low
+     - A change is a write that alters the value of the field. A write of
+       the value already held neither holds a start nor clears the flag.
+     - Open. ``zone_rewrite_at_rise`` is needed, which rewrites CTRL with
+       the same ZONE at the rise edge and checks the start index and
+       FREQ_VALID against the model.
+   * - 31
+     - With AGC disabled the VGA code follows the zone that CTRL.ZONE
+       selects at once, although every other zone field is latched for the
+       whole attempt and a zone write during a sector is allowed. With VGA
+       presets of 128 in zone 0 and 160 in zone 15, CTRL.ZONE = 15 written in
+       the data of a zone-0 sector doubles the read signal four words later.
+       Samples above 16 LSB then clip at the ADC, and the phase-detector gain
+       and with it the loop gain of the sector double.
+     - Medium
+     - While AGC is disabled and an attempt is open, the code follows the
+       VGA field of the zone latched at its start, and it follows CTRL.ZONE
+       only between attempts.
+     - Open. ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
+       data of a sector with AGC off and different VGA presets and checks
+       ``vga_code_o`` and the sector.
