@@ -250,12 +250,46 @@ class nrc_test_base;
   endfunction
 
   static function logic [31:0] reset_acq_gains(int z);
-    logic [31:0] gains[Zones] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
+    logic [31:0] gains[Zones] = '{
+        32'h1E8C1FE3,
+        32'h1EC61FC4,
+        32'h1EC91FB0,
+        32'h1EC01F95,
+        32'h1EBA00FF,
+        32'h1EA400E1,
+        32'h1E9C00BD,
+        32'h1E8C00AA,
+        32'h1E8C0097,
+        32'h1FCB01F6,
+        32'h1FDE01EF,
+        32'h1FC901D7,
+        32'h1FA301AF,
+        32'h1FA201AE,
+        32'h1F8A0195,
+        32'h1F990192
+    };
     return gains[z];
   endfunction
 
   static function logic [31:0] reset_trk_gains(int z);
-    logic [31:0] gains[Zones] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+    logic [31:0] gains[Zones] = '{
+        32'h008C00E3,
+        32'h00C600C4,
+        32'h00C900B0,
+        32'h00C00095,
+        32'h00BA01FF,
+        32'h1F920096,
+        32'h1F8A01FC,
+        32'h00FA01E3,
+        32'h00FB01CA,
+        32'h1F8201C5,
+        32'h00C701A0,
+        32'h00B2018F,
+        32'h00D1018C,
+        32'h009002E8,
+        32'h00B202EF,
+        32'h008902C3
+    };
     return gains[z];
   endfunction
 

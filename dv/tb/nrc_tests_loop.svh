@@ -25,7 +25,7 @@ class nrc_loop_test extends nrc_test_base;
   // floor record only. The mark may carry two errors because the first bits
   // after the load still see the phase error that the load left.
   task setup_loops(string case_name = "eq_epr4_d20.txt",
-                   string gains_name = "loop_gains_epr4_d20.txt");
+                   string gains_name = "reset");
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("loop_gains=%s", gains_name));
     void'($value$plusargs("thresh_fraction=%f", threshold_fraction));
@@ -600,7 +600,7 @@ endclass
 class nrc_test_uc1_random extends nrc_loop_test;
 
   string case_name = "eq_epr4_d20.txt";
-  string gains_name = "loop_gains_epr4_d20.txt";
+  string gains_name = "reset";
   real use_snr = 26.0;
 
   virtual task body();

@@ -742,7 +742,7 @@ class nrc_test_regs_irq extends nrc_servo_test;
     join_none
 
     // The LOCK event needs the loss-of-lock threshold of the PR4 error levels
-    setup_loops("eq_pr4_d20.txt", "table");
+    setup_loops("eq_pr4_d20.txt");
     sector_bits = 2048;
     program_sync();
     saved_window_high = window_high;
