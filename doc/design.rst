@@ -199,7 +199,12 @@ cycle after window ``W - 2``. The weights and centre distance of ``W - 1``
 windows are then registered before the last window arrives two cycles
 later. The sums of the older windows are the same for both fits, because
 ``d_0 = 0`` and ``psi_0`` stays the origin, so the load keeps slot ``E +
-12``, its position in the preamble and the 64-word latency.
+12``, its position in the preamble and the 64-word latency. A unit run
+(``make synth SYNTH_TOP=nrc_acq_front SYNTH_F="rtl/common/common.f
+rtl/seq/seq.f"``) leaves at least +621 ps of register-to-register setup
+slack at the slow corner on every path into the registers of the tests and
+the weight selection. The worst register-to-register path of that unit,
++211 ps, lies in the correlator's CORDIC.
 
 The angle test also drops some clean windows that noise lifts above the
 line, which costs a little accuracy at low SNR. The results of ``acq_stats
