@@ -96,6 +96,7 @@ class nrc_slot_event;
   // load
   longint           word;
   int               windows;
+  int               skip;
   int unsigned      magnitude;
   longint           sigma;
   int               psi;
@@ -111,6 +112,13 @@ class nrc_model;
 
   localparam int History = 16;
   localparam int Ring = 32;
+
+  // start rules
+  localparam int BeginSpacing = 8;
+  localparam int ChangeHold = 3;
+  localparam int RecentWords = 128;
+  localparam int FlightMax = 8;
+  localparam longint AttemptWords = longint'(1) << 19;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -206,6 +214,11 @@ class nrc_model;
   bit                      searching;
   int                      search_count;
   bit                      armed;
+  longint                  begin_word;
+  longint                  change_word;
+  longint                  acq_start_word;
+  bit                      low_pending;
+  longint                  recent_ends         [   $];
   bit                      freq_valid;
   bit                      start_held;
   int                      required;
@@ -225,6 +238,7 @@ class nrc_model;
   int                      windows_done;
   int                      hits;
   int                      psi_history         [   $];
+  longint                  magnitude_history   [   $];
   longint                  first_history       [   $];
   int unsigned             magnitude_last;
 
@@ -418,6 +432,11 @@ class nrc_model;
     searching = 0;
     search_count = 2;
     armed = 0;
+    begin_word = -BeginSpacing;
+    change_word = -1;
+    acq_start_word = -1;
+    low_pending = 0;
+    recent_ends.delete();
     freq_valid = 0;
     start_held = 0;
     required = 0;
@@ -468,17 +487,28 @@ class nrc_model;
   endfunction
 
   static function logic [31:0] zone_acq_reset(int z);
-    logic [31:0] gains[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
+    logic [31:0] gains[16] = '{32'h1E8C1FE3, 32'h1EC61FC4, 32'h1EC91FB0, 32'h1EC01F95, 32'h1EBA00FF, 32'h1EA400E1, 32'h1E9C00BD, 32'h1E8C00AA, 32'h1E8C0097, 32'h1FCB01F6, 32'h1FDE01EF, 32'h1FC901D7, 32'h1FA301AF, 32'h1FA201AE, 32'h1F8A0195, 32'h1F990192};
     return gains[z];
   endfunction
 
   static function logic [31:0] zone_trk_reset(int z);
-    logic [31:0] gains[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+    logic [31:0] gains[16] = '{32'h008C00E3, 32'h00C600C4, 32'h00C900B0, 32'h00C00095, 32'h00BA01FF, 32'h1F920096, 32'h1F8A01FC, 32'h00FA01E3, 32'h00FB01CA, 32'h1F8201C5, 32'h00C701A0, 32'h00B2018F, 32'h00D1018C, 32'h009002E8, 32'h00B202EF, 32'h008902C3};
     return gains[z];
   endfunction
 
   static function int unsigned zone_addr(int unsigned first, int z);
     return first + ZoneStride * z;
+  endfunction
+
+  // loop terms, exponents signed
+  static function longint loop_prop(longint phase_sum, logic [31:0] gains);
+    longint product = phase_sum * longint'(gains[7:0]);
+    return nrc_sat(nrc_scale(product, nrc_sext(gains[12:8], 5)), 26);
+  endfunction
+
+  static function longint loop_integ(longint phase_sum, logic [31:0] gains);
+    longint product = phase_sum * longint'(gains[23:16]);
+    return nrc_sat(nrc_scale(product, nrc_sext(gains[28:24], 5)), 32);
   endfunction
 
   static function int unsigned clamp_step(longint value);
@@ -547,6 +577,17 @@ class nrc_model;
     endcase
   endfunction
 
+  // A write that changes CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS or
+  // a field of the selected zone holds a start for three words. A write of
+  // the same value does not.
+  function bit holds_start(int unsigned a, logic [31:0] value);
+    int unsigned block = zone_addr(AddrZoneStep, int'(regs[AddrCtrl][3:0]));
+    if (a == AddrCtrl) return value[3:0] != regs[AddrCtrl][3:0];
+    if (a == AddrPhasePreset || a == AddrSectorBits || a == AddrSplitBits) return value != regs[a];
+    if (a >= block && a < block + ZoneStride) return value != regs[a];
+    return 0;
+  endfunction
+
   function void reg_write(int unsigned addr, logic [31:0] data);
     int unsigned a = addr & 'hFFC;
     logic [31:0] mask = write_mask(a);
@@ -558,6 +599,7 @@ class nrc_model;
       return;
     end
     if (mask == 0) return;
+    if (holds_start(a, data & mask)) change_word = words;
     regs[a] = data & mask;
     if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps)
       adapt.write_now(int'((a - AddrEqTap) >> 2), nrc_sext(regs[a], 10));
@@ -853,8 +895,20 @@ class nrc_model;
   // Acquisition machine on the captured word
   // ===========================================================================
   function void acquire(longint w, bit read_gate, bit servo_gate);
+    bit read_held = read_gate;
+
     word_tone_hit[slot_of(w)] = 0;
     word_tone[slot_of(w)] = 0;
+
+    // attempts in flight, counted from the first low word after each start
+    if (!read_gate && low_pending) begin
+      recent_ends.push_back(w);
+      low_pending = 0;
+    end
+    while (recent_ends.size() > 0 && recent_ends[0] + RecentWords < w) void'(recent_ends.pop_front());
+
+    // an attempt that reaches its length limit ends as on a read-gate fall
+    if (acq_attempt != null && w == acq_start_word + AttemptWords) read_held = 0;
 
     // gate events of the open attempt. Once a timeout has ended the attempt
     // any gate event closes it, because the machine only waits for the gate
@@ -862,27 +916,33 @@ class nrc_model;
     // the attempt, and the timeout is dropped.
     if (acq_attempt != null) begin
       if (acq_wedge) begin
-        if (!read_gate) acq_close(w, CauseReadEarly);
-        else if (!servo_gate) acq_resume(w);
-      end else if (!read_gate || servo_gate) begin
+        if (!read_held) acq_close(w, CauseReadEarly);
+        else if (!servo_gate && w >= acq_start_word + BeginSpacing) acq_resume(w);
+      end else if (!read_held || servo_gate) begin
         bit ended = acq_timed_out && w + delay_used > timeout_slot;
-        if (read_gate && !ended && acq_attempt.split() && !acq_suspended) begin
+        if (read_held && !ended && acq_attempt.split() && !acq_suspended) begin
           acq_suspended = 1;
           acq_wedge = 1;
           acq_timed_out = 0;
           searching = 0;
           void'(schedule(w + delay_used, SlotSuspend, acq_attempt));
         end else begin
-          acq_close(w, read_gate ? CauseServoEarly : CauseReadEarly);
+          acq_close(w, read_held ? CauseServoEarly : CauseReadEarly);
         end
       end
     end
 
-    // start
+    // start, or a rise held for a later word
     if (!read_gate) armed = 1;
-    else if (!servo_gate && armed) acq_start(w);
+    else if (!servo_gate && armed && start_allowed(w)) acq_start(w);
 
     if (searching) correlate(w);
+  endfunction
+
+  function bit start_allowed(longint w);
+    if (w < begin_word + BeginSpacing) return 0;
+    if (w < change_word + ChangeHold) return 0;
+    return recent_ends.size() < FlightMax;
   endfunction
 
   function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind, nrc_model_attempt attempt);
@@ -907,6 +967,7 @@ class nrc_model;
   // A resume keeps B, F and A, so its load sets the phase only.
   function void acq_resume(longint w);
     nrc_slot_event event_item = schedule(w + delay_used, SlotResume, acq_attempt);
+    begin_word = w;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
@@ -924,10 +985,14 @@ class nrc_model;
     int                      f                         [ 4];
     int                      g                         [10];
 
-    // The event queue is taken to have room. It holds 16 events, a start
-    // waits for seven free entries and tests never queue more than two
-    // attempts.
+    // The event queue is taken to have room. Attempts that cannot split always
+    // find it eight words apart, but for split attempts the word at which the
+    // framer frees an entry is not defined, so a quick run of them can be
+    // held in the RTL and not here.
     armed = 0;
+    begin_word = w;
+    acq_start_word = w;
+    low_pending = 1;
     attempt.sector_bits = regs[AddrSectorBits];
     attempt.split_bits = regs[AddrSplitBits];
     attempt.pattern = regs[AddrSyncPattern];
@@ -977,6 +1042,7 @@ class nrc_model;
     windows_done = 0;
     hits = 0;
     psi_history.delete();
+    magnitude_history.delete();
     first_history.delete();
   endfunction
 
@@ -1010,9 +1076,11 @@ class nrc_model;
     hit  = magnitude >= acq_attempt.pre_thresh;
     hits = hit ? hits + 1 : 0;
     psi_history.push_back(psi);
+    magnitude_history.push_back(magnitude);
     first_history.push_back(8 * w + 8 - window_size);
     if (psi_history.size() > WindowsMax) begin
       void'(psi_history.pop_front());
+      void'(magnitude_history.pop_front());
       void'(first_history.pop_front());
     end
     magnitude_last = int'(magnitude);
@@ -1048,18 +1116,24 @@ class nrc_model;
   // The result is applied in slot w + 12, which holds word w + 12 - D_u.
   function void schedule_load(longint w, int count, int unsigned tone_inc);
     int            psi                                                          [$];
+    longint        magnitude                                                    [$];
     longint        first;
     longint        load_word = w + FoundDelay - delay_used;
     longint        load_sample = 8 * load_word;
     longint        theta;
     nrc_slot_event event_item = schedule(w + FoundDelay, SlotLoad, acq_attempt);
 
-    for (int m = 0; m < count; m++) psi.push_back(psi_history[psi_history.size()-count+m]);
+    for (int m = 0; m < count; m++) begin
+      psi.push_back(psi_history[psi_history.size()-count+m]);
+      magnitude.push_back(magnitude_history[magnitude_history.size()-count+m]);
+    end
     first = first_history[first_history.size()-count];
     event_item.word = load_word;
     event_item.windows = count;
+    event_item.skip = nrc_ref_acq::first_left_out(psi, magnitude, windows_done == count);
     event_item.magnitude = magnitude_last;
-    nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.sigma, event_item.psi);
+    nrc_ref_acq::fit(psi, window_size, first, load_sample, event_item.skip, event_item.sigma,
+                     event_item.psi);
     theta = ((load_sample - search_sample) * tone_inc) & 'hFF_FFFF;
     event_item.required = required;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
@@ -1249,6 +1323,7 @@ class nrc_model;
     load.resume = current.resume >= 0;
     load.start_held = current_held;
     load.windows = e.windows;
+    load.skip = e.skip;
     load.magnitude = e.magnitude;
     load.sigma = int'(e.sigma);
     load.psi = e.psi;
@@ -1340,8 +1415,8 @@ class nrc_model;
     adapt_end(t, active && held_state == StateTrack);
     word_phase_sum[slot] = active ? phase_sum : 0;
     word_gain_sum[slot] = active ? gain_sum : 0;
-    word_prop[slot] = active ? (phase_sum * longint'(gains[7:0])) >>> gains[12:8] : 0;
-    word_integ[slot] = active ? (phase_sum * longint'(gains[23:16])) >>> gains[28:24] : 0;
+    word_prop[slot] = active ? loop_prop(phase_sum, gains) : 0;
+    word_integ[slot] = active ? loop_integ(phase_sum, gains) : 0;
 
     // loss-of-lock groups
     if (active && held_state == StateTrack && !lock_done && regs[AddrLockWords][7:0] != 0) begin

@@ -71,25 +71,34 @@ module tb_model;
   // ===========================================================================
   // Coefficient table
   // ===========================================================================
+  // Specification table by tap, phases 0 to 16. Phases 17 to 31 follow from
+  // row 32 - phi being row phi reversed.
+  localparam int SpecTaps[8][17] = '{
+      '{3, 2, 1, 1, 1, 0, 0, -1, -1, -1, -2, -2, -2, -2, -3, -3, -3},
+      '{-5, -3, 0, 1, 2, 4, 6, 7, 8, 9, 11, 11, 12, 13, 13, 14, 14},
+      '{12, 6, -1, -5, -10, -15, -19, -22, -25, -28, -31, -32, -34, -35, -36, -36, -36},
+      '{235, 234, 234, 231, 228, 225, 221, 216, 211, 205, 200, 192, 186, 178, 170, 161, 153},
+      '{12, 19, 26, 35, 43, 52, 61, 70, 79, 89, 97, 107, 116, 126, 135, 145, 153},
+      '{-4, -6, -8, -12, -14, -17, -20, -22, -24, -27, -28, -30, -32, -34, -34, -36, -36},
+      '{2, 3, 3, 5, 6, 7, 8, 9, 9, 11, 11, 12, 12, 13, 13, 14, 14},
+      '{1, 1, 1, 0, 0, 0, -1, -1, -1, -2, -2, -2, -2, -3, -2, -3, -3}
+  };
+
+  function automatic int spec_coef(int phi, int t);
+    if (phi > 16) return SpecTaps[1-t+3][32-phi];
+    return SpecTaps[t+3][phi];
+  endfunction
+
   task automatic check_coefficients();
     for (int phi = 0; phi < 32; phi++) begin
       int sum = 0;
-      int nearest = (phi < 16) ? 0 : 1;
       for (int t = -3; t <= 4; t++) begin
         int c = nrc_ref_coef::c(phi, t);
         sum += c;
+        check(c == spec_coef(phi, t), $sformatf(
+              "phase %0d tap %0d is %0d, the specification gives %0d", phi, t, c, spec_coef(phi, t)
+              ));
         check(c >= -512 && c <= 511, $sformatf("coefficient %0d,%0d out of range", phi, t));
-        if (phi == 0) begin
-          check(c == ((t == 0) ? 256 : 0), $sformatf("phase 0 tap %0d is %0d", t, c));
-        end
-        if (phi > 0 && phi < 16) begin
-          check(c == nrc_ref_coef::c(32 - phi, 1 - t), $sformatf(
-                "phase %0d tap %0d not mirrored", phi, t));
-        end
-        if (phi != 16 && t != nearest) begin
-          check(c < nrc_ref_coef::c(phi, nearest), $sformatf(
-                "phase %0d tap %0d exceeds the nearest tap", phi, t));
-        end
       end
       check(sum == 256, $sformatf("phase %0d sums to %0d", phi, sum));
     end
@@ -106,7 +115,7 @@ module tb_model;
       foreach (window[i]) window[i] = value;
       for (int m = 0; m < 8; m++) begin
         for (int phi = 0; phi < 32; phi++) begin
-          check(nrc_ref_interp::y(window, m, phi, 0) == 16 * value, $sformatf(
+          check(nrc_ref_interp::y(window, m, phi, 0) == 4 * value, $sformatf(
                 "constant %0d at %0d/%0d", value, m, phi));
           check(nrc_ref_interp::y(window, m, phi, value * 1024) == 0, $sformatf(
                 "DC-free constant %0d at %0d/%0d", value, m, phi));
@@ -118,42 +127,42 @@ module tb_model;
     foreach (window[i]) window[i] = i - 12;
     for (int m = 0; m < 8; m++) begin
       for (int phi = 0; phi < 32; phi++) begin
-        int y = nrc_ref_interp::y(window, m, phi, 0);
-        int ideal = 16 * (m - 4) + phi / 2;
-        check(y - ideal <= 1 && ideal - y <= 1, $sformatf(
-              "ramp at %0d/%0d gives %0d, ideal %0d", m, phi, y, ideal));
+        int  y = nrc_ref_interp::y(window, m, phi, 0);
+        real ideal = 4.0 * (m - 4) + real'(phi) / 8.0;
+        check(abs_real(real'(y) - ideal) <= 1.0, $sformatf(
+              "ramp at %0d/%0d gives %0d, ideal %.3f", m, phi, y, ideal));
       end
     end
+
+    // worked by hand: taps of phases 16 and 0 on samples 1, -2, 3, 10, 12, 4, -1, 0
+    begin
+      int samples[8] = '{1, -2, 3, 10, 12, 4, -1, 0};
+      foreach (window[i]) window[i] = 0;
+      foreach (samples[i]) window[8+i] = samples[i];
+    end
+    check(nrc_ref_interp::y(window, 3, 16, 0) == 48, "phase 16: acc 3069 gives 48");
+    check(nrc_ref_interp::y(window, 3, 16, 1000) == 44, "phase 16, dc 1000: acc 2819 gives 44");
+    check(nrc_ref_interp::y(window, 3, 0, 0) == 39, "phase 0: acc 2525 gives 39");
 
     // DC term rounding, acc = -(dc >>> 2) with zero input
     foreach (window[i]) window[i] = 0;
-    check(nrc_ref_interp::y(window, 3, 5, -24) == 0, "round of 6/16");
-    check(nrc_ref_interp::y(window, 3, 5, -32) == 1, "round of 8/16");
-    check(nrc_ref_interp::y(window, 3, 5, -40) == 1, "round of 10/16");
-    check(nrc_ref_interp::y(window, 3, 5, 32) == 0, "round of -8/16");
-    check(nrc_ref_interp::y(window, 3, 5, 36) == -1, "round of -9/16");
-    check(nrc_ref_interp::y(window, 3, 5, 35) == 0, "round of -8/16 from dc 35");
-    check(nrc_ref_interp::y(window, 3, 5, -31) == 1, "floor shift of dc -31");
-    check(nrc_ref_interp::y(window, 3, 5, -32768) == 512, "largest DC term");
+    check(nrc_ref_interp::y(window, 3, 5, -124) == 0, "round of 31/64");
+    check(nrc_ref_interp::y(window, 3, 5, -128) == 1, "round of 32/64");
+    check(nrc_ref_interp::y(window, 3, 5, -125) == 1, "floor shift of dc -125");
+    check(nrc_ref_interp::y(window, 3, 5, 128) == 0, "round of -32/64");
+    check(nrc_ref_interp::y(window, 3, 5, 129) == 0, "round of -32/64 from dc 129");
+    check(nrc_ref_interp::y(window, 3, 5, 132) == -1, "round of -33/64");
+    check(nrc_ref_interp::y(window, 3, 5, -32768) == 127, "largest DC term saturates");
+    check(nrc_ref_interp::y(window, 3, 5, 32767) == -128, "smallest DC term saturates");
 
-    // largest output, past 11 bits, needs no saturation at 12
-    begin
-      longint acc = 32768 / 4;
-      int     expected;
-      for (int t = -3; t <= 4; t++) begin
-        window[11+t] = (nrc_ref_coef::c(16, t) >= 0) ? 31 : -32;
-        acc += nrc_ref_coef::c(16, t) * window[11+t];
-      end
-      expected = int'((acc + 8) >>> 4);
-      check(expected > 1023 && nrc_ref_interp::y(window, 3, 16, -32768) == expected, $sformatf(
-            "largest output %0d", expected));
-    end
-
-    // phase 0 picks one sample
-    foreach (window[i]) window[i] = ((i * 7) % 64) - 32;
-    for (int m = 0; m < 8; m++) begin
-      check(nrc_ref_interp::y(window, m, 0, 0) == 16 * window[8+m], $sformatf(
-            "phase 0 at index %0d", m));
+    // a full-scale pattern on the tap signs saturates to 8 bits
+    for (int phi = 0; phi < 32; phi += 16) begin
+      for (int t = -3; t <= 4; t++) window[11+t] = (nrc_ref_coef::c(phi, t) >= 0) ? 31 : -32;
+      check(nrc_ref_interp::y(window, 3, phi, 0) == 127, $sformatf(
+            "phase %0d positive saturation", phi));
+      for (int t = -3; t <= 4; t++) window[11+t] = (nrc_ref_coef::c(phi, t) >= 0) ? -32 : 31;
+      check(nrc_ref_interp::y(window, 3, phi, 0) == -128, $sformatf(
+            "phase %0d negative saturation", phi));
     end
   endtask
 
@@ -167,7 +176,7 @@ module tb_model;
 
     // reset taps delay by three bits at unit gain
     for (int j = 0; j < 20; j++) begin
-      z = eq.push(16 * (j - 10));
+      z = eq.push(4 * (j - 10));
       check(z == ((j < 3) ? 0 : j - 13), $sformatf("reset taps, bit %0d gives %0d", j, z));
     end
 
@@ -175,18 +184,18 @@ module tb_model;
     g  = '{16, 15, -16, -17, 0, 0, 0, 0, 0, 0};
     eq = new();
     eq.set_taps(g);
-    check(eq.push(16) == 1, "16 x 16 rounds up");
-    check(eq.push(0) == 0, "15 x 16 rounds down");
-    check(eq.push(0) == 0, "-16 x 16 rounds up to zero");
-    check(eq.push(0) == -1, "-17 x 16 rounds down");
+    check(eq.push(4) == 1, "16 x 4 rounds up");
+    check(eq.push(0) == 0, "15 x 4 rounds down");
+    check(eq.push(0) == 0, "-16 x 4 rounds up to zero");
+    check(eq.push(0) == -1, "-17 x 4 rounds down");
 
     // saturation both ways
     g  = '{511, 511, 0, 0, 0, 0, 0, 0, 0, 0};
     eq = new();
     eq.set_taps(g);
-    check(eq.push(2047) == 63, "positive saturation");
-    check(eq.push(-2048) == -1, "nearly cancelling taps");
-    check(eq.push(-2048) == -64, "negative saturation");
+    check(eq.push(127) == 63, "positive saturation");
+    check(eq.push(-128) == -4, "nearly cancelling taps, -511 rounds to -4");
+    check(eq.push(-128) == -64, "negative saturation");
   endtask
 
   // ===========================================================================
@@ -194,7 +203,7 @@ module tb_model;
   // ===========================================================================
   task automatic check_adaptation();
     nrc_ref_adapt adapt = new();
-    int           history[10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
+    int           history       [10] = '{16, -16, 0, 0, 0, 0, 0, 0, 0, 0};
 
     // sums over one word, landing nine edges after its slot
     adapt.add_bit(5, history);
@@ -494,9 +503,12 @@ module tb_model;
     model.step('0, 0, 0);
     check(model.bit_count() == 4 && model.nco_phase() == 0, "first word at reset step");
 
-    // 1.5 samples per bit cycles 6, 5, 5
+    // 1.5 samples per bit cycles 6, 5, 5. Every start below waits out the
+    // three-word hold after its writes and the eight words after the last
+    // start.
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (3) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h60_0000, "loaded step");
     check(model.last_count == 6, "count of the load word");
@@ -515,6 +527,7 @@ module tb_model;
     // preset phase, a quarter bit is 0.375 samples
     model.step('0, 0, 0);
     model.reg_write('h008, 32'h0000_4000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.last_count == 6 && model.last_index[0] == 0 && model.last_phase[0] == 12,
           "quarter-bit preset position");
@@ -525,12 +538,14 @@ module tb_model;
     // clamps, preset scaled by the clamped step
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h0010_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h40_0000, "lower clamp");
     check(model.reg_read('h084) == 32'h0040_0000, "NCO_STEP after lower clamp");
     model.step('0, 0, 0);
     model.reg_write('h140, 32'h00FF_FFFF);
     model.reg_write('h008, 32'h0000_8000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h90_0000, "upper clamp");
     check(model.last_index[0] == 1 && model.last_phase[0] == 4, "half-bit preset at 2.25");
@@ -541,6 +556,7 @@ module tb_model;
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
     model.reg_write('h140, 32'h0040_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 0);
     check(model.nco_step() == 'h80_0000 && model.word_state() == StateSearch,
           "loop-mode start word runs at the loop's own step");
@@ -554,6 +570,7 @@ module tb_model;
     // preset mode loads neither with the servo gate high nor without a low read gate
     model.reg_write('h004, 32'h0000_0412);
     model.reg_write('h140, 32'h0060_0000);
+    repeat (8) model.step('0, 0, 0);
     model.step('0, 1, 1);
     check(model.nco_step() == 'h40_0000, "load with servo gate high");
     model.step('0, 1, 0);
@@ -595,14 +612,20 @@ module tb_model;
       check(model.reg_read('h088) == {16'(dc), 16'd128}, $sformatf("VGA_DC after word %0d", w));
     end
 
-    // bits sit on even samples at phase 0, so y is the sample less the DC term
+    // bits sit on even samples at phase 0, and the taps reach the next word
     check(model.trace_y.size() == 44, $sformatf("%0d traced bits", model.trace_y.size()));
     foreach (model.trace_y[j]) begin
-      int w = j / 4;
-      int expected = ((256 * value[w] - (dc_of_word[w] >>> 2)) + 8) >>> 4;
+      int     w = j / 4;
+      longint acc = -(dc_of_word[w] >>> 2);
+      int     expected;
+      for (int t = -3; t <= 4; t++) begin
+        int n = 8 * w + 2 * (j % 4) + t;
+        if (n >= 0) acc += spec_coef(0, t) * value[n/8];
+      end
+      expected = int'(nrc_sat((acc + 32) >>> 6, 8));
       check(model.trace_y[j] == expected && model.trace_word[j] == w, $sformatf(
             "y of bit %0d is %0d, expected %0d", j, model.trace_y[j], expected));
-      check(model.trace_z[j] == ((j < 3) ? 0 : ((32 * model.trace_y[j-3] + 256) >>> 9)), $sformatf(
+      check(model.trace_z[j] == ((j < 3) ? 0 : ((32 * model.trace_y[j-3] + 64) >>> 7)), $sformatf(
             "z of bit %0d", j));
     end
   endtask
@@ -711,10 +734,44 @@ module tb_model;
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       // per-zone reset table of the specification
-      int          delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
-      int          windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
-      logic [31:0] acq_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h00FF00B7, 32'h00FF00A5, 32'h00FF008E, 32'h00FF01D2, 32'h00FF01E6, 32'h00FF01D2, 32'h00FF01BC, 32'h00FF01B3, 32'h00DB0185};
-      logic [31:0] trk_reset[16] = '{32'h00FF00FF, 32'h00FF00FB, 32'h00FF00FE, 32'h00FF00FB, 32'h00FF00FF, 32'h00FF00E7, 32'h00FF00CB, 32'h01EA0192, 32'h009002DC, 32'h00B302E3, 32'h0099028C, 32'h01C90299, 32'h018702A8, 32'h01BD03BC, 32'h01B403B3, 32'h02DB0285};
+      int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+      int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      logic [31:0] acq_reset[16] = '{
+          32'h1E8C_1FE3,
+          32'h1EC6_1FC4,
+          32'h1EC9_1FB0,
+          32'h1EC0_1F95,
+          32'h1EBA_00FF,
+          32'h1EA4_00E1,
+          32'h1E9C_00BD,
+          32'h1E8C_00AA,
+          32'h1E8C_0097,
+          32'h1FCB_01F6,
+          32'h1FDE_01EF,
+          32'h1FC9_01D7,
+          32'h1FA3_01AF,
+          32'h1FA2_01AE,
+          32'h1F8A_0195,
+          32'h1F99_0192
+      };
+      logic [31:0] trk_reset[16] = '{
+          32'h008C_00E3,
+          32'h00C6_00C4,
+          32'h00C9_00B0,
+          32'h00C0_0095,
+          32'h00BA_01FF,
+          32'h1F92_0096,
+          32'h1F8A_01FC,
+          32'h00FA_01E3,
+          32'h00FB_01CA,
+          32'h1F82_01C5,
+          32'h00C7_01A0,
+          32'h00B2_018F,
+          32'h00D1_018C,
+          32'h0090_02E8,
+          32'h00B2_02EF,
+          32'h0089_02C3
+      };
       addr.push_back(block);
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
@@ -815,7 +872,6 @@ module tb_model;
 
   // scenario settings
   int                   adc_target   [ 4];
-  int                   det_target   [ 4];
   int                   unit;
   int                   mode;
   int                   delay;
@@ -840,6 +896,15 @@ module tb_model;
   int                   phase_after  [longint];
   bit                   delay_seen;
 
+  // front end and equalizer as the scenario sets them
+  int                   sample_at    [longint];
+  longint               pos_of       [longint];
+  int                   dc_at        [longint];
+  int                   dc_now;
+  bit                   dc_enable;
+  int                   dc_shift;
+  int                   eq_g         [10];
+
   task automatic start_scenario();
     model = new();
     plans.delete();
@@ -857,6 +922,13 @@ module tb_model;
     words = 0;
     phase_after.delete();
     delay_seen = 0;
+    sample_at.delete();
+    pos_of.delete();
+    dc_at.delete();
+    dc_now = 0;
+    dc_enable = 0;
+    dc_shift = 0;
+    eq_g = '{0, 0, 0, 32, 0, 0, 0, 0, 0, 0};
     pattern = 0;
     length = 16;
     tolerance = 0;
@@ -878,8 +950,27 @@ module tb_model;
         win_hi = data[31:16];
       end
       'h020:   sector_bits = data[19:0];
-      default: ;
+      'h004:   dc_enable = data[6];
+      'h00C:   dc_shift = data[3:0];
+      default: if (addr >= 'h040 && addr < 'h068) eq_g[(addr-'h040)/4] = nrc_sext(data, 10);
     endcase
+  endfunction
+
+  // Bit j on its integer sample position, through the specification's phase
+  // 0 row and the equalizer taps, with the DC estimate rebuilt word by word.
+  function automatic int expected_y(longint j);
+    longint position = pos_of[j];
+    longint acc = -(dc_at[position>>3] >>> 2);
+    for (int t = -3; t <= 4; t++) begin
+      if (sample_at.exists(position + t)) acc += spec_coef(0, t) * sample_at[position+t];
+    end
+    return int'(nrc_sat((acc + 32) >>> 6, 8));
+  endfunction
+
+  function automatic int expected_z(longint j);
+    longint acc = 0;
+    for (int i = 0; i < 10; i++) acc += eq_g[i] * expected_y(j - i);
+    return int'(nrc_sat((acc + 64) >>> 7, 7));
   endfunction
 
   // sector written from the start bit of the attempt
@@ -958,6 +1049,7 @@ module tb_model;
       samples[lane_next] = adc_level(bits);
       if (spacing == 2 && lane_next < 7) samples[lane_next+1] = 2 * offset - samples[lane_next];
       word_of[bits] = words;
+      pos_of[bits]  = 8 * words + lane_next;
       bits++;
       lane_next += spacing;
     end
@@ -966,7 +1058,14 @@ module tb_model;
     foreach (samples[k]) begin
       check(samples[k] >= -32 && samples[k] < 32, $sformatf("sample %0d of word %0d", k, words));
       adc[6*k+:6] = 6'(samples[k]);
+      sample_at[8*words+k] = samples[k];
     end
+    if (read_gate && !servo_gate && dc_enable) begin
+      int sum = 0;
+      foreach (samples[k]) sum += samples[k];
+      dc_now = int'(nrc_sat(dc_now + ((longint'(sum <<< 7) - dc_now) >>> dc_shift), 16));
+    end
+    dc_at[words] = dc_now;
     model.step(adc, read_gate, servo_gate);
     phase_after[words] = lane_next << 22;
     words++;
@@ -1017,7 +1116,7 @@ module tb_model;
     beat.keep = '0;
     foreach (beat.word[i]) beat.word[i] = -1;
     for (int i = 0; i < lanes; i++) begin
-      beat.data[8*i+:8] = {postcode(first + i, mode), 7'(unit * q_of(first + i, det_target))};
+      beat.data[8*i+:8] = {postcode(first + i, mode), 7'(expected_z(first + i))};
       beat.keep[i] = 1;
       beat.word[i] = word_of[first+i];
     end
@@ -1148,7 +1247,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 14;
     mode = 2;
     delay = 3;
@@ -1185,7 +1283,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = '{1, 1, -1, -1};
     unit = 15;
     mode = 0;
     delay = 0;
@@ -1231,7 +1328,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 15;
     mode = 1;
     delay = 0;
@@ -1263,11 +1359,11 @@ module tb_model;
 
     plans.push_back(plan_of(60, 1, 1, 144 + 1000 + 15, 3, 1));
 
-    // attempts queued behind each other
+    // attempts queued behind each other, starts eight words apart
     plans.push_back(plan_of(2, 0, 1, 144 + 1000 + 16, 0, 0));
     plans.push_back(plan_of(1, 0, 0, 16, 3, 1));
-    plans.push_back(plan_of(1, 0, 0, 8, 3, 1));
-    plans.push_back(plan_of(3, 0, 1, 160, 3, 1));
+    plans.push_back(plan_of(6, 0, 0, 8, 3, 1));
+    plans.push_back(plan_of(7, 0, 1, 160, 3, 1));
     plans.push_back(plan_of(1, 0, 0, 24, 3, 1));
 
     // tolerance 2 accepts two wrong bits and rejects three
@@ -1322,7 +1418,6 @@ module tb_model;
 
     start_scenario();
     adc_target = '{1, 0, -1, 0};
-    det_target = adc_target;
     unit = 15;
     mode = 1;
     delay = 0;
@@ -1551,6 +1646,13 @@ module tb_model;
     end
   endtask
 
+  typedef struct {
+    int     psi[$];
+    longint magnitude[$];
+    bit     first_of_search;
+    int     expected;
+  } skip_case_t;
+
   // Expected values below were worked out by hand from the fit formulas.
   task automatic check_fit();
     int     psi      [$];
@@ -1565,28 +1667,79 @@ module tb_model;
     end
 
     psi = '{100, 300, 500};
-    nrc_ref_acq::fit(psi, 16, 0, 112, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
     check(sigma == 200 && psi_load == 1399, $sformatf(
           "rising fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{'h0010, 'hFF10, 'hFE10, 'hFD10};
-    nrc_ref_acq::fit(psi, 32, 800, 1000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 800, 1000, 0, sigma, psi_load);
     check(sigma == -257 && psi_load == 64075, $sformatf(
           "falling fit across zero: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{65000, 500};
-    nrc_ref_acq::fit(psi, 16, 64, 200, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 64, 200, 0, sigma, psi_load);
     check(sigma == 1036 && psi_load == 7752, $sformatf(
           "two-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{0, 10, 20, 30, 40};
-    nrc_ref_acq::fit(psi, 16, 0, 100, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 16, 0, 100, 0, sigma, psi_load);
     check(sigma == 10 && psi_load == 56, $sformatf(
           "five-window fit: sigma %0d, psi %0d", sigma, psi_load));
 
     psi = '{1234, 1234, 1234, 1234, 1234, 1234};
-    nrc_ref_acq::fit(psi, 32, 0, 5000, sigma, psi_load);
+    nrc_ref_acq::fit(psi, 32, 0, 5000, 0, sigma, psi_load);
     check(sigma == 0 && psi_load == 1234, "flat fit");
+
+    // window 0 left out but kept as the angle origin
+    psi = '{5000, 100, 300};
+    nrc_ref_acq::fit(psi, 16, 0, 112, 1, sigma, psi_load);
+    check(sigma == 200 && psi_load == 1200, $sformatf(
+          "fit without window 0: sigma %0d, psi %0d", sigma, psi_load));
+    nrc_ref_acq::fit(psi, 16, 0, 112, 0, sigma, psi_load);
+    check(sigma == -2350 && psi_load == 54411, $sformatf(
+          "same windows with window 0: sigma %0d, psi %0d", sigma, psi_load));
+    psi = '{'hF000, 'hFF00, 'h0100, 'h0300, 'h0500};
+    nrc_ref_acq::fit(psi, 32, 800, 1100, 1, sigma, psi_load);
+    check(sigma == 512 && psi_load == 3776, $sformatf(
+          "four of five windows across zero: sigma %0d, psi %0d", sigma, psi_load));
+
+    // magnitude test 8·(W-2)·mag_0 < 7·R, angle test Q > 512·(W-2)·(W-3) with
+    // (W-2)·mag_0 < R, both only for a first window of a search
+    begin
+      skip_case_t skips[$] = '{
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 5}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 100000}, 1, 1},
+          '{'{0, 0, 0, 0}, '{88, 100, 100, 100000}, 1, 0},
+          '{'{0, 0, 0, 0}, '{87, 100, 100, 5}, 0, 0},
+          '{'{0, 0, 0}, '{99, 114, 0}, 1, 1},
+          '{'{0, 0, 0}, '{100, 114, 0}, 1, 0},
+          '{'{0, 0, 0}, '{0, 0, 0}, 1, 0},
+          '{'{0, 0}, '{0, 1000}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 1},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{100, 100, 100, 100}, 1, 0},
+          '{'{0, 'hFDA8, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 0, 0},
+          '{'{0, 'hFDCE, 'hFF9C, 'h7000}, '{99, 100, 100, 100}, 1, 0},
+          '{'{1000, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 0},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{99, 100, 101, 99, 0}, 1, 1},
+          '{'{1030, 0, 0, 0, 'h7000}, '{100, 100, 101, 99, 50}, 1, 0},
+          '{'{'h0010, 'hFBF0, 'hFBF0, 'hFBF0, 0}, '{99, 100, 100, 100, 100}, 1, 1},
+          '{'{5000, 0, 0}, '{99, 100, 100}, 1, 0}
+      };
+      foreach (skips[i]) begin
+        int left_out = nrc_ref_acq::first_left_out(
+            skips[i].psi, skips[i].magnitude, skips[i].first_of_search
+        );
+        check(left_out == skips[i].expected, $sformatf(
+              "window 0 of angles %p, magnitudes %p, first %0d: left out %0d",
+              skips[i].psi,
+              skips[i].magnitude,
+              skips[i].first_of_search,
+              left_out
+              ));
+      end
+    end
 
     // 100/65536 cycles per 16-sample window at 2.0 samples per bit
     check(nrc_ref_acq::freq_add(32'h80_0000, 100, 16) == -1638400, "frequency from the slope");
@@ -1811,8 +1964,12 @@ module tb_model;
     step_bound = 4.0 * period * period * window * slope / real'(size) + 0.0002;
   endfunction
 
+  // With lead >= 0 the preamble starts that many samples into the first
+  // window instead of before the start word, and skip is the expected choice
+  // of the fit.
   task automatic check_preamble_load(int zone, bit win32, int count, real offset, real fraction,
-                                     int preamble_bits, int delay_words = 0);
+                                     int preamble_bits, int delay_words = 0, int lead = -1,
+                                     int skip = 0);
     real period = zone_period(zone) * (1.0 + offset);
     int size = win32 ? 32 : 16;
     int start = 40;
@@ -1841,9 +1998,11 @@ module tb_model;
         fraction,
         delay_words
     );
+    if (lead >= 0) label = {label, $sformatf(", lead %0d", lead)};
     start_medium();
     setup_loop(zone, win32, count, thresh, 0, 0, delay_words);
-    track = new(8.0 * start - (4.0 + fraction) * period, period);
+    if (lead >= 0) track = new(8.0 * (start + 1) + real'(lead) + fraction * period, period);
+    else track = new(8.0 * start - (4.0 + fraction) * period, period);
     track.write_preamble(preamble_bits);
     track.write_mark(Mark, 16);
     track.write_data(600, 1);
@@ -1860,6 +2019,8 @@ module tb_model;
     check(load.word == load_word && load.slot == load_slot && !load.held, $sformatf(
           "%s: load on word %0d in slot %0d, expected %0d", label, load.word, load.slot, load_word
           ));
+    check(load.windows == count && load.skip == skip, $sformatf(
+          "%s: fit of %0d windows leaving out %0d", label, load.windows, load.skip));
     check(model.delay() == delay_words && model.reg_read('h080) >> 12 == delay_words, $sformatf(
           "%s: delay in use %0d", label, model.delay()));
 
@@ -1883,8 +2044,8 @@ module tb_model;
 
     // phase of the first loaded bit and the loaded frequency
     bias = 4.0 * real'(Pr4Required - int'('hA000)) / 65536.0;
-    distance = 8 * (load_word - start - 1) - size * count / 2;
-    fit_bounds(zone, period, size, count, (distance < 0) ? -distance : distance, phase_bound,
+    distance = 8 * (load_word - start - 1) - size * skip - size * (count - skip) / 2;
+    fit_bounds(zone, period, size, count - skip, (distance < 0) ? -distance : distance, phase_bound,
                step_bound);
     error = first_bit_error(track, model.word_log[load_slot]);
     step_error = real'(model.word_log[load_slot+1].step) / StepUnit - period;
@@ -1921,6 +2082,12 @@ module tb_model;
     check_preamble_load(8, 0, 9, 0.002, 0.71, 256, 6);
     check_preamble_load(12, 1, 15, -0.003, 0.33, 600, 9);
 
+    // a gate that rises before the preamble leaves a weak first window
+    check_preamble_load(0, 0, 4, 0.003, 0.30, 128, 0, 8, 1);
+    check_preamble_load(9, 0, 3, -0.002, 0.60, 128, 0, 6, 1);
+    check_preamble_load(7, 1, 4, 0.002, 0.40, 256, 3, 12, 1);
+    check_preamble_load(15, 0, 4, -0.002, 0.60, 128, 0, 6, 1);
+
     // a preamble at exactly half a bit loads P = S/2
     begin
       int required = nrc_ref_acq::required_phase(
@@ -1935,9 +2102,20 @@ module tb_model;
   // ===========================================================================
   // Phase tracking after a load put a sixteenth of a bit late
   // ===========================================================================
-  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK
+  // KP, EP, KI, EI packed as in ZONE_ACQ and ZONE_TRK, exponents signed
   function automatic logic [31:0] loop_gains(int kp, int ep, int ki, int ei);
-    return (32'(ei) << 24) | (32'(ki) << 16) | (32'(ep) << 8) | 32'(kp);
+    return ((32'(ei) & 31) << 24) | (32'(ki) << 16) | ((32'(ep) & 31) << 8) | 32'(kp);
+  endfunction
+
+  // M·k·2^-e rounded down and limited to a signed width, in reals so that it
+  // does not share the shift and saturation code of the model
+  function automatic longint gain_term(longint phase_sum, int k, logic [4:0] e, int bits);
+    real exponent = e[4] ? real'(int'(e) - 32) : real'(int'(e));
+    real value = $floor(real'(phase_sum) * real'(k) * $pow(2.0, -exponent));
+    real limit = $pow(2.0, bits - 1);
+    if (value > limit - 1.0) value = limit - 1.0;
+    if (value < -limit) value = -limit;
+    return longint'(value);
   endfunction
 
   localparam logic [31:0] AcqGains = loop_gains(255, 0, 255, 0);
@@ -2573,7 +2751,7 @@ module tb_model;
 
   // A after the last tone update, rebuilt from the traced samples. Returns the
   // number of updates that hit the 16-bit limit.
-  function automatic int check_gain_path(string label, int kg, int eg);
+  function automatic int check_gain_path(string label, int kg, int eg, int unit = 8);
     longint              gain_of_word     [longint];
     int                  levels           [3] = '{-2, 0, 2};
     longint              gain;
@@ -2592,9 +2770,9 @@ module tb_model;
     foreach (model.trace_z[j]) begin
       int z = model.trace_z[j];
       int c = levels[0];
-      for (int i = 1; i < 3; i++) if (2 * z >= 8 * (levels[i-1] + levels[i])) c = levels[i];
+      for (int i = 1; i < 3; i++) if (2 * z >= unit * (levels[i-1] + levels[i])) c = levels[i];
       if (!gain_of_word.exists(model.trace_word[j])) gain_of_word[model.trace_word[j]] = 0;
-      gain_of_word[model.trace_word[j]] += c * (z - 8 * c);
+      gain_of_word[model.trace_word[j]] += c * (z - unit * c);
     end
 
     gain = model.word_log[from-1].gain;
@@ -2654,7 +2832,9 @@ module tb_model;
     check(model.gain_int() == 'h1000 && model.vga_code() == 16, $sformatf(
           "gain limits: A is 0x%h with AGC off", model.gain_int()));
 
-    // decision-directed updates limited to 16 bits on a clipped signal
+    // Decision-directed updates limited to 16 bits on a clipped signal. U is
+    // 4 here because the 8-bit interpolator output keeps z within 32, so with
+    // U = 8 a word's gain term stays below the limit.
     start_medium();
     medium_gain = 4.0;
     track = new(8.0 * start - 4.4 * period, period);
@@ -2663,12 +2843,40 @@ module tb_model;
     track.write_data(600, 1);
     tracks.push_back(track);
     setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h010, 32'h0004_0701);
     model.reg_write('h030, 32'h0000_00FF);
     model.reg_write('h004, 32'h0000_0480);
     drive_medium(start, 0, 0);
     drive_medium(int'(500 * period / 8.0), 1, 0);
-    saturated = check_gain_path("gain limits", 'hFF, 0);
+    saturated = check_gain_path("gain limits", 'hFF, 0, 4);
     check(saturated > 0, "gain limits: no decision-directed update reached the limit");
+
+    // EG of 16 is a right shift, unlike a loop exponent
+    start_medium();
+    medium_gain = 4.0;
+    tracks.push_back(track);
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h030, 32'h0000_10FF);
+    model.reg_write('h004, 32'h0000_0480);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(500 * period / 8.0), 1, 0);
+    void'(check_gain_path("gain exponent 16", 'hFF, 16));
+
+    // ET of 20 on silence: 0xFFFFFF·255 >>> 20 = 4079 per window
+    start_medium();
+    setup_loop(0, 0, 3, 0, 0, 0);
+    model.reg_write('h118, 32'hFF_FFFF);
+    model.reg_write('h030, 32'h14FF_0000);
+    model.reg_write('h004, 32'h0000_0480);
+    model.reg_write('h104, 32'h3010);
+    drive_medium(start, 0, 0);
+    drive_medium(40, 1, 0);
+    check(model.word_log[start+14].gain == 'h1FEF && model.word_log[start+16].gain == 'h2FDE,
+          $sformatf(
+          "gain exponent 20: tone updates give 0x%h and 0x%h",
+          model.word_log[start+14].gain,
+          model.word_log[start+16].gain
+          ));
   endtask
 
   // ===========================================================================
@@ -2679,11 +2887,10 @@ module tb_model;
   function automatic longint loop_term(longint x, logic [31:0] acq, logic [31:0] trk, bit integral);
     nrc_word_obs_t        entry = model.word_log[x];
     logic          [31:0] gains = (entry.state == StateAcquire) ? acq : trk;
-    longint               k = integral ? gains[23:16] : gains[7:0];
-    int                   e = integral ? gains[28:24] : gains[12:8];
     if (!entry.read_gate || entry.servo_gate) return 0;
     if (entry.state != StateAcquire && entry.state != StateTrack) return 0;
-    return (longint'(entry.phase_sum) * k) >>> e;
+    if (integral) return gain_term(entry.phase_sum, gains[23:16], gains[28:24], 32);
+    return gain_term(entry.phase_sum, gains[7:0], gains[12:8], 26);
   endfunction
 
   // Sector A starts in zone 0 and zone 1 is selected halfway through it.
@@ -2795,6 +3002,159 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Loop gains at the exponent limits
+  // ===========================================================================
+  typedef struct {
+    longint phase_sum;
+    int     k;
+    int     e;
+    longint prop;
+    longint integ;
+  } loop_case_t;
+
+  // Worked by hand: 3·255·2^16 = 50135040 is past 2^25, 129·255·2^16 =
+  // 2155806720 is past 2^31, and the right shifts round toward minus infinity.
+  task automatic check_loop_terms();
+    loop_case_t cases[$] = '{
+        '{3, 255, -16, 33554431, 50135040},
+        '{-3, 255, -16, -33554432, -50135040},
+        '{2, 255, -16, 33423360, 33423360},
+        '{128, 255, -16, 33554431, 2139095040},
+        '{129, 255, -16, 33554431, 2147483647},
+        '{-129, 255, -16, -33554432, -64'sd2147483648},
+        '{-2048, 255, -16, -33554432, -64'sd2147483648},
+        '{5, 7, -1, 70, 70},
+        '{1, 192, -3, 1536, 1536},
+        '{-77, 200, 3, -1925, -1925},
+        '{-1000, 1, 15, -1, -1},
+        '{1000, 1, 15, 0, 0},
+        '{-32768, 255, 15, -255, -255},
+        '{2047, 255, 0, 521985, 521985},
+        '{0, 255, -16, 0, 0}
+    };
+    foreach (cases[i]) begin
+      logic   [31:0] gains = loop_gains(cases[i].k, cases[i].e, cases[i].k, cases[i].e);
+      longint        prop = nrc_model::loop_prop(cases[i].phase_sum, gains);
+      longint        integ = nrc_model::loop_integ(cases[i].phase_sum, gains);
+      check(prop == cases[i].prop && integ == cases[i].integ, $sformatf(
+            "loop terms: M %0d, k %0d, e %0d give %0d and %0d, expected %0d and %0d",
+            cases[i].phase_sum,
+            cases[i].k,
+            cases[i].e,
+            prop,
+            integ,
+            cases[i].prop,
+            cases[i].integ
+            ));
+    end
+  endtask
+
+  // One sector in zone 0, then F and the step of every slot after the load
+  // rebuilt from the logged sums. Returns how many slots had a saturated
+  // proportional term, a saturated integral term, F at a limit, and a
+  // nonzero term below one LSB in magnitude.
+  task automatic run_loop_limits(string label, real strength, logic [31:0] acq, logic [31:0] trk,
+                                 output int prop_limited, output int integ_limited,
+                                 output int freq_limited, output int small_terms);
+    real       period = zone_period(0) * 1.001;
+    int        start = 30;
+    longint    base = nrc_model::zone_step_reset(0);
+    rc_track   track;
+    nrc_load_t loads                                [$];
+    int        wrong = 0;
+    longint    first_wrong = -1;
+    int        checked = 0;
+
+    prop_limited  = 0;
+    integ_limited = 0;
+    freq_limited  = 0;
+    small_terms   = 0;
+
+    start_medium();
+    medium_gain = strength;
+    setup_loop(0, 0, 3, hit_threshold(16), acq, trk);
+    model.reg_write('h034, 0);
+    track = new(8.0 * start - 4.4 * period, period);
+    track.write_preamble(128);
+    track.write_mark(Mark, 16);
+    track.write_data(3000, 1);
+    tracks.push_back(track);
+    drive_medium(start, 0, 0);
+    drive_medium(int'(2900 * period / 8.0), 1, 0);
+    drive_medium(20, 0, 0);
+
+    loads = model.loads;
+    check(loads.size() == 1, $sformatf("%s: %0d loads", label, loads.size()));
+    if (loads.size() != 1) return;
+
+    for (longint t = loads[0].slot + 1; t < model.word_log.size(); t++) begin
+      nrc_word_obs_t entry = model.word_log[t];
+      longint        previous = model.word_log[t-1].freq;
+      longint        integral = loop_term(t - 8, acq, trk, 1);
+      longint        prop = loop_term(t - 9, acq, trk, 0);
+      longint        freq = previous + integral;
+      longint        step = base + (previous >>> 8);
+
+      if (freq > 32'sh7FFF_FFFF) freq = 32'sh7FFF_FFFF;
+      if (freq < -longint'(32'sh7FFF_FFFF) - 1) freq = -longint'(32'sh7FFF_FFFF) - 1;
+      if (entry.read_gate && !entry.servo_gate) step += prop;
+      if (step < StepMin) step = StepMin;
+      if (step > StepMax) step = StepMax;
+
+      if (prop == 33554431 || prop == -33554432) prop_limited++;
+      if (integral == 32'sh7FFF_FFFF || integral == -longint'(32'sh7FFF_FFFF) - 1) integ_limited++;
+      if (entry.freq == 32'sh7FFF_FFFF || entry.freq == 32'sh8000_0000) freq_limited++;
+      if (integral == -1 || prop == -1) small_terms++;
+
+      if (longint'(entry.freq) != freq || longint'(entry.step) != step) begin
+        wrong++;
+        if (first_wrong < 0) first_wrong = t;
+      end
+      checked++;
+    end
+    check(wrong == 0 && checked > 600, $sformatf(
+          "%s: %0d of %0d slots with F or the step off the rebuilt loop, first %0d",
+          label,
+          wrong,
+          checked,
+          first_wrong
+          ));
+  endtask
+
+  task automatic check_loop_limits();
+    int prop_limited;
+    int integ_limited;
+    int freq_limited;
+    int small_terms;
+
+    check_loop_terms();
+
+    // largest gains on a clipped signal, so every term and F saturate
+    run_loop_limits("loop limits high", 4.0, loop_gains(255, -16, 255, -16), loop_gains(
+                    255, -16, 255, -16), prop_limited, integ_limited, freq_limited, small_terms);
+    $display(
+        "[tb_model] loop limits high: %0d, %0d and %0d slots at the term, integral and F limits",
+        prop_limited, integ_limited, freq_limited);
+    check(prop_limited > 0 && integ_limited > 0 && freq_limited > 0, $sformatf(
+          "loop limits high: %0d, %0d and %0d slots at the limits",
+          prop_limited,
+          integ_limited,
+          freq_limited
+          ));
+
+    // smallest nonzero gains, so only negative sums leave a term
+    run_loop_limits("loop limits low", 1.0, loop_gains(1, 15, 1, 15), loop_gains(1, 15, 1, 15),
+                    prop_limited, integ_limited, freq_limited, small_terms);
+    $display("[tb_model] loop limits low: %0d slots with a term of -1", small_terms);
+    check(small_terms > 0 && prop_limited == 0 && integ_limited == 0, $sformatf(
+          "loop limits low: %0d terms of -1, %0d and %0d saturated",
+          small_terms,
+          prop_limited,
+          integ_limited
+          ));
+  endtask
+
+  // ===========================================================================
   // Zone fields written during an attempt
   // ===========================================================================
   // Preset mode in zone 2 with DELAY 4. STEP is written above the clamp one
@@ -2802,8 +3162,8 @@ module tb_model;
   // first attempt loads the old step and the second one 0x900000.
   task automatic check_latched_step();
     localparam int unsigned Preset = 'h4000;
-    int unsigned            expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
-    longint                 slot;
+    int unsigned expected[2] = '{nrc_model::zone_step_reset(2), StepMax};
+    longint      slot;
 
     start_medium();
     model.reg_write('h004, 32'h0000_0412);
@@ -2820,11 +3180,24 @@ module tb_model;
       check(model.word_log[slot-1].state == StateIdle && model.word_log[slot].state == StatePreset,
             $sformatf("latched step: attempt %0d does not start in slot %0d", a, slot));
       check(model.word_log[slot].step == expected[a] && model.word_log[slot].phase == phase,
-            $sformatf("latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h", a,
-                      model.word_log[slot].step, model.word_log[slot].phase, expected[a], phase));
+            $sformatf(
+            "latched step: attempt %0d loads step 0x%h phase 0x%h, expected 0x%h 0x%h",
+            a,
+            model.word_log[slot].step,
+            model.word_log[slot].phase,
+            expected[a],
+            phase
+            ));
       check(model.reg_read('h084) == expected[a] && model.reg_read('h098) == phase, $sformatf(
-            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h", a,
-            model.reg_read('h084), model.reg_read('h098)));
+            "latched step: attempt %0d reads NCO_STEP 0x%h LOAD_PHASE 0x%h",
+            a,
+            model.reg_read(
+                'h084
+            ),
+            model.reg_read(
+                'h098
+            )
+            ));
       drive_medium(20, 0, 0);
     end
   endtask
@@ -2859,7 +3232,7 @@ module tb_model;
     start_medium();
     setup_loop(0, 0, 3, thresh, acq[0], trk[0], 4);
     model.reg_write('h020, 600);
-    tone = model.reg_read('h108);
+    tone  = model.reg_read('h108);
 
     // sector A, fields rewritten in its Search
     track = new(8.0 * (driven + 40) - 4.4 * period, period);
@@ -2885,9 +3258,9 @@ module tb_model;
     model.reg_write('h108, tone);
     model.reg_write('h114, thresh);
 
-    // sector C, fresh start after the bad packet
-    slot_c = driven + 4;
-    read_sector(period, 0, 600, 640);
+    // sector C, fresh start after the bad packet and the three-word hold
+    slot_c = driven + 3 + 4;
+    read_sector(period, 3, 600, 640);
     drive_medium(40, 0, 0);
 
     loads = model.loads;
@@ -2902,13 +3275,21 @@ module tb_model;
       packet_bits(p, bits, bad, cause);
       foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
       check(!bad && bits.size() == 600 && wrong == 0, $sformatf(
-            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d", p, bits.size(), wrong,
-            cause));
+            "latched search: packet %0d of %0d bits, %0d wrong, cause %0d",
+            p,
+            bits.size(),
+            wrong,
+            cause
+            ));
     end
     check_timeout_packet(1, "latched search");
     check(model.word_log[slot_c].state == StateSearch && model.word_log[slot_c].freq == 0,
-          $sformatf("latched search: sector C in state %0d with F %0d in slot %0d",
-                    model.word_log[slot_c].state, model.word_log[slot_c].freq, slot_c));
+          $sformatf(
+          "latched search: sector C in state %0d with F %0d in slot %0d",
+          model.word_log[slot_c].state,
+          model.word_log[slot_c].freq,
+          slot_c
+          ));
 
     // F and the step from the sums, with the gains each slot's attempt
     // latched and B at the zone step
@@ -2918,8 +3299,7 @@ module tb_model;
       nrc_word_obs_t entry = model.word_log[t];
       longint        integral = loop_term(t - 8, acq[set_f], trk[set_f], 1);
       longint        step = longint'(step0) + (model.word_log[t-1].freq >>> 8);
-      if (entry.read_gate && !entry.servo_gate)
-        step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
+      if (entry.read_gate && !entry.servo_gate) step += loop_term(t - 9, acq[set_p], trk[set_p], 0);
       if (step < StepMin) step = StepMin;
       if (step > StepMax) step = StepMax;
       if (t - 8 < slot_b && integral != loop_term(t - 8, acq[1], trk[1], 1)) terms_a++;
@@ -2936,10 +3316,14 @@ module tb_model;
     end
     check(wrong_freq == 0 && wrong_step == 0, $sformatf(
           "latched search: %0d slots with F and %0d with the step off the latched gains, first %0d",
-          wrong_freq, wrong_step, first_wrong));
-    check(terms_a > 20 && terms_c > 20, $sformatf(
-          "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a,
-          terms_c));
+          wrong_freq,
+          wrong_step,
+          first_wrong
+          ));
+    check(
+        terms_a > 20 && terms_c > 20, $sformatf(
+        "latched search: %0d and %0d integral terms that tell the gain sets apart", terms_a, terms_c
+        ));
   endtask
 
   // ===========================================================================
@@ -2979,6 +3363,7 @@ module tb_model;
     model.reg_write('h008, 'h4000);
     model.reg_write('h024, 100);
     model.reg_write('h004, 32'h0000_0412);
+    drive_medium(3, 0, 0);
     start = driven;
     drive_medium(1, 1, 0);
     attempt = model.current;
@@ -3254,6 +3639,181 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Start rules
+  // ===========================================================================
+  // A bare model with DELAY 0 in every zone, so that slot t holds word t. The
+  // DELAY writes come before word 0 and only hold words 0 to 2.
+  function automatic void start_bare(bit trace = 1);
+    model = new();
+    model.log_words = 1;
+    model.trace_enable = trace;
+    for (int z = 0; z < 16; z++)
+    model.reg_write('h104 + 32 * z, nrc_model::zone_cfg_reset(z) & 32'hF0FF_FFFF);
+  endfunction
+
+  function automatic void step_gates(longint count, bit read_gate, bit servo_gate = 0);
+    repeat (count) model.step('0, read_gate, servo_gate);
+  endfunction
+
+  // slots at which the machine leaves Idle
+  function automatic void start_slots(output longint starts[$]);
+    starts.delete();
+    foreach (model.word_log[t]) begin
+      if (model.word_log[t].state == StateIdle) continue;
+      if (t == 0 || model.word_log[t-1].state == StateIdle) starts.push_back(t);
+    end
+  endfunction
+
+  function automatic void check_starts(string label, longint expected[$], int packets);
+    longint starts[$];
+    start_slots(starts);
+    check(starts == expected, $sformatf("%s: starts %p, expected %p", label, starts, expected));
+    check(packets_in_model() == packets, $sformatf(
+          "%s: %0d packets, expected %0d", label, packets_in_model(), packets));
+  endfunction
+
+  // Reset counts as a change before word 0, and every start or resume keeps
+  // the next start eight words away. The rise on word 21 falls before its
+  // held start on word 26, so it gives no attempt.
+  task automatic check_start_spacing();
+    model = new();
+    model.log_words = 1;
+    step_gates(1, 0);
+    step_gates(3, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(7, 1);
+    step_gates(1, 0);
+    step_gates(2, 1);
+    step_gates(1, 0);
+    step_gates(6, 1);
+    step_gates(200, 0);
+    check_starts("start spacing", '{2, 10, 18, 26}, 4);
+  endtask
+
+  // Changes of CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS and the
+  // selected zone's fields hold a start while the change is on word w, w - 1
+  // or w - 2. Writes of the same value and writes to another zone hold
+  // nothing.
+  task automatic check_start_changes();
+    start_bare();
+    step_gates(20, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h004, 32'h0000_0401);
+    step_gates(10, 1);
+    step_gates(9, 0);
+    model.reg_write('h008, 32'h0000_4000);
+    step_gates(1, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h10C + 32 * 5, 32'h0000_0303);
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h118 + 32, 32'h0000_1234);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h114 + 32, model.reg_read('h114 + 32));
+    step_gates(10, 1);
+    step_gates(8, 0);
+    model.reg_write('h020, 32'h0000_0400);
+    step_gates(2, 0);
+    step_gates(10, 1);
+    step_gates(10, 0);
+    model.reg_write('h024, 32'h0000_0100);
+    step_gates(10, 1);
+    step_gates(200, 0);
+    check_starts("start changes", '{23, 40, 62, 80, 101, 120, 141, 163}, 8);
+  endtask
+
+  // Eight one-word attempts eight words apart leave words 11 to 67 low. The
+  // ninth rise on word 74 is held until the first of them, low on word 11,
+  // leaves the count after word 139, and a fall while held changes nothing.
+  task automatic check_attempts_in_flight();
+    longint expected[$];
+    start_bare();
+    step_gates(10, 0);
+    for (int k = 0; k < 8; k++) begin
+      expected.push_back(10 + 8 * k);
+      step_gates(1, 1);
+      step_gates(7, 0);
+    end
+    step_gates(36, 1);
+    step_gates(1, 0);
+    step_gates(99, 1);
+    step_gates(300, 0);
+    expected.push_back(140);
+    check_starts("attempts in flight", expected, 9);
+  endtask
+
+  // A wedge that ends two words after the start resumes on start + 8, one
+  // that ends later resumes at once.
+  task automatic check_early_resume();
+    int lengths[2] = '{2, 10};
+    foreach (lengths[i]) begin
+      longint start = 20;
+      longint resume = (lengths[i] + 2 < 8) ? start + 8 : start + 2 + lengths[i];
+      start_bare();
+      model.reg_write('h020, 2000);
+      model.reg_write('h024, 100);
+      step_gates(start, 0);
+      step_gates(2, 1);
+      step_gates(lengths[i], 1, 1);
+      step_gates(30, 1);
+      step_gates(200, 0);
+      check(
+          model.word_log[resume-1].state == StateWedge
+            && model.word_log[resume].state == StateSearch,
+          $sformatf(
+          "wedge of %0d words: slots %0d and %0d in states %0d and %0d",
+          lengths[i],
+          resume - 1,
+          resume,
+          model.word_log[resume-1].state,
+          model.word_log[resume].state
+          ));
+    end
+  endtask
+
+  // An attempt ends 2^19 words after its start word with the gate still high,
+  // and no new attempt starts until the gate has been low.
+  task automatic check_attempt_limit();
+    longint start = 10;
+    longint limit = start + (longint'(1) << 19);
+    start_bare(0);
+    model.reg_write('h004, 32'h0000_0410);
+    step_gates(start, 0);
+    step_gates(limit - start + 40, 1);
+    check(
+        model.word_log[start].state == StatePreset
+          && model.word_log[limit-1].state == StatePreset
+          && model.word_log[limit].state == StateIdle
+          && model.word_log[limit+39].state == StateIdle,
+        $sformatf(
+        "attempt limit: states %0d, %0d, %0d and %0d",
+        model.word_log[start].state,
+        model.word_log[limit-1].state,
+        model.word_log[limit].state,
+        model.word_log[limit+39].state
+        ));
+    step_gates(1, 0);
+    step_gates(10, 1);
+    check(model.word_log[limit+41].state == StatePreset,
+          "attempt limit: no start after the gate fell");
+  endtask
+
+  task automatic check_start_rules();
+    check_start_spacing();
+    check_start_changes();
+    check_attempts_in_flight();
+    check_early_resume();
+    check_attempt_limit();
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   initial begin
@@ -3306,12 +3866,14 @@ module tb_model;
       check_gain_loop();
       check_gain_limits();
       check_latched_zone();
+      check_loop_limits();
       check_latched_step();
       check_latched_search();
       check_preset_start();
       check_meeting_events();
       check_start_taps();
       check_interrupts();
+      check_start_rules();
     end
 
     $display("[tb_model] %0d checks, %0d failed", checks, errors);
