@@ -311,7 +311,8 @@ following table.
      - The delay test counts the 12 words before the read-gate rise that
        leads to the start, and the words skipped or repeated by a change are
        stated to be words before the start word.
-     - Open. ``held_start_delay`` is needed, which writes CTRL.ZONE at the
+     - Open, not fixed in this release (a known issue). ``held_start_delay``
+       is needed, which writes CTRL.ZONE at the
        rise edge after a 12-word gap from zone 0 to 15 and back and checks
        STATUS.DELAY, the sector and the latency of every bit.
    * - 26
@@ -323,10 +324,10 @@ following table.
        ends SYNC_MISS. Zones 0 to 4 and 6 to 9 reach or pass bit 128 in the
        same way.
      - High
-     - CTRL.ZONE, PHASE_PRESET and the fields of the selected zone must be
+     - Fixed in the specification (section Attempts): the fields must be
        written at least three words before the read gate rises, and a start
-       held by a later write is stated to have no load deadline.
-     - Open. ``held_start_budget`` is needed, which writes a zone field 0 to
+       held by a later write has no load deadline.
+     - Open, no test yet. ``held_start_budget`` is needed, which writes a zone field 0 to
        4 words before the rise with the gate 8 bits into the preamble in
        zones 1 and 15 and checks the load against the mark.
    * - 27
@@ -340,7 +341,8 @@ following table.
      - High
      - A packet sets the flag only when no change of CTRL.ZONE has been
        applied since its attempt started.
-     - Open. ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
+     - Open, not fixed in this release (a known issue).
+       ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
        during a good zone-0 sector and after its gate fall and checks that
        a zone-15 sector 100 words later loads the zone step and is read.
    * - 28
@@ -351,11 +353,12 @@ following table.
        slips. The replayed loads of the design notes give 20 slips in 256
        with these gains against 3 with ``KI = 166·2^4``.
      - High
-     - The reset table and the design-notes table give every zone the
-       signed-exponent gains derived by ``loop_gains.py``, for zone 0
-       ZONE_ACQ0 0x1CA61FCE and ZONE_TRK0 0x01930189.
-     - ``acq_stats``, ``uc1_random`` and ``track_jitter``, whose failures
-       with the present gains are known issues
+     - Fixed. The reset table and the design-notes table give every zone
+       the signed-exponent gains derived by ``loop_gains.py`` (ZONE_ACQ0
+       0x1E8C1FE3, ZONE_TRK0 0x008C00E3), and the closed-loop tests use the
+       reset values.
+     - ``regs_basic`` (reset values), ``acq_stats`` and ``uc1_random``
+       pass; ``track_jitter`` at 20 dB is a known issue
    * - 29
      - The interpolator output now ends at the ADC range after the DC term
        is removed. With a DC estimate of +4 LSB an ADC sample of -32 gives
@@ -365,7 +368,8 @@ following table.
      - Low
      - ``y = sat_9(round_6(acc))`` (S6.2), one integer bit above the ADC
        range, with the equalizer formula unchanged.
-     - Open. ``ber_dc_offset`` is needed, a ``ber_point`` run at 20 dB with
+     - Open, not fixed in this release (a known issue). ``ber_dc_offset``
+       is needed, a ``ber_point`` run at 20 dB with
        an AFE offset of 4 LSB and the signal at the ADC range, against the
        floating-point receiver.
    * - 30
@@ -376,9 +380,10 @@ following table.
        three words later and can keep or clear the flag, so the model and
        the RTL can differ in ``B`` and in the start's frequency.
      - Low
-     - A change is a write that alters the value of the field. A write of
-       the value already held neither holds a start nor clears the flag.
-     - Open. ``zone_rewrite_at_rise`` is needed, which rewrites CTRL with
+     - Fixed in the specification (section Attempts): a change is a write
+       that alters the value of the field, so a write of the value already
+       held neither holds a start nor clears the flag.
+     - Open, no test yet. ``zone_rewrite_at_rise`` is needed, which rewrites CTRL with
        the same ZONE at the rise edge and checks the start index and
        FREQ_VALID against the model.
    * - 31
@@ -393,6 +398,7 @@ following table.
      - While AGC is disabled and an attempt is open, the code follows the
        VGA field of the zone latched at its start, and it follows CTRL.ZONE
        only between attempts.
-     - Open. ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
+     - Open, not fixed in this release (a known issue).
+       ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
        data of a sector with AGC off and different VGA presets and checks
        ``vga_code_o`` and the sector.
