@@ -30,68 +30,73 @@ through APB4. The specification is `doc/interface.rst`.
 | Front end: capture, DC estimate loop, VGA code and gain integrator | Built |
 | Delay line of 0 to 12 words ahead of the interpolator, per zone | Built |
 | NCO with per-word recurrence, 0 to 8 bits a word | Built, preset phase or closed loop |
-| 32-phase 8-tap interpolator, generated coefficient table | Built |
+| 32-phase 8-tap interpolator, least-squares table fitted to the channel (generated), 8-bit output | Built |
 | 10-tap bit-rate equalizer with 20-bit live taps and sign-sign LMS | Built |
 | Compactor | Built, bit conservation proved at two lanes |
 | Six radix-4 sliding-block Viterbi engines, postcoder | Built |
-| Timing and gain loops, nine-slot loop, per-zone gains latched per attempt | Built; below target at 20 dB (known issues) |
-| Acquisition: correlator with image removal, CORDIC, least-squares load, held-frequency decision | Built; acquisition failures above target (known issues) |
-| Framer: sync search with tolerance, packets and causes, split sectors, loss of lock | Built |
-| 8-beat skid buffer with overflow and ordering rules | Built |
+| Timing and gain loops, nine-slot loop, per-zone gains with signed exponents, acquisition-to-tracking switch | Built; below target at 20 dB (known issues) |
+| Acquisition: correlator with image removal, CORDIC, least-squares load that leaves out a first window holding the preamble start, held-frequency decision | Built |
+| Sequencer: defined outcome of every read-gate restart and zone write, at most eight attempts in flight | Built |
+| Framer: sync search with tolerance, packets and causes, split sectors, loss of lock, eight attempt records | Built |
+| 8-beat skid buffer with overflow and ordering rules | Built, beat order proved |
 | Servo estimator: 4 mark and 4 burst windows, shared MAC, two weight banks | Built |
 | APB4 bridge, register file, C header, interrupts and cause counters | Built |
 
 ## Use
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-the OpenROAD flow with ASAP7 for synthesis, Python 3.11 with NumPy and GNU
-make. The floating-point reference receiver of the BER test uses NumPy only,
-so SciPy is not needed.
+the OpenROAD flow with ASAP7, Python 3.11 with NumPy and GNU make. The
+floating-point reference receiver of the BER test uses NumPy only, so SciPy
+is not needed. CI installs ccache from Debian.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | Builds the benches and runs `dv/tests/tests.txt`; failures listed in `dv/tests/known_issues.txt` are reported but do not fail |
-| `make formal` | SymbiYosys: compactor bit conservation, and the miter proofs of mutants 22, 38, 40 and 41 |
+| `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
+| `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make ci` | Lint, elaboration, tests, formal and mutants; this is the test command that CI runs (`.ci/run`, 14 minutes on eight cores) |
-| `make coverage` | Line, branch and cover-point coverage of the RTL over the test list (outside CI) |
-| `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors) |
-| `make accept-ber` | Use case two, 2 million bits in zones 0, 7 and 15 against the floating-point receiver (outside CI, which runs two short points) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list), formal and mutants; this is the test command that CI runs (`.ci/run`) |
+| `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
+| `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
+| `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole design, or of one unit with `SYNTH_TOP` and `SYNTH_F` (about 90 minutes whole, outside CI) |
+| `make pnr` | Layout of each unit on ASAP7 at 2.5 ns with `syn/config.mk` and `syn/constraints.sdc`, then `make pnr-report`, which reads the routed units and fails on a miss or a missing report (outside CI) |
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. The acceptance figures
+were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop, zone 0 at 64) | `make test` (`preset_zones`, `uc1_random`) |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 58 to 64 words (closed loop, zone 0 at 64) | `make test` (`preset_zones`, `uc1_random`) |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 11 to 21 words with the reset delays of 2 to 12, 14 in zone 0 (DELAY 5); above 10 words in every zone | `make test` (`loop_response`) |
-| Use case one, 26 dB, all zones, ±0.4 %, random phase and gate | every bit once and correct | 4 seeds of 32 sectors pass; 8 and 6 of 1,000 sectors fail (seeds 1 and 2) | `make test`, `make accept-uc1` |
-| Acquisition failures, 26 dB | under 1 in 1,000 | 1 of 256 (zone 0), 0 of 256 (zone 15) | `make test` (`acq_stats +acq_count=256`) |
-| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.037 % (zone 0), 0.023 bit and 0.033 % (zone 15) | `make test` (`acq_stats +acq_count=256`) |
-| Acquisition at 20 dB, 256 attempts a point | reported | 90 failed (zone 0, 7 of them with no load), 14 failed (zone 15); 0.047 bit and 0.074 %, 0.031 bit and 0.059 % rms | `make test` (`acq_stats +acq_count=256`) |
-| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.75 %, 1.71 %, 1.27 % (zones 0, 7, 15); 20 dB: 2.2 % in zone 7, slips in zones 0 and 15 | `make test` (`track_jitter`) |
-| BER against the floating-point receiver, 20 dB, preset phase, adaptation on | 1.3 times or less | 1.07 (zone 0), 1.22 (zone 7), 1.38 (zone 15) over 2 million bits | `make accept-ber BER_ARGS=+preset` |
-| BER with the closed loops, 20 dB | 1.3 times or less | 11.5 (zone 0, the loop does not hold lock) | `make test` (`ber_point 2`) |
-| Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 to 1.05 over eight seeds | `make test` (`servo_spread`) |
+| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 1 of 1,000 sectors fails (seed 1), 0 of 1,000 (seed 2) | `make accept-uc1` |
+| Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
+| Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
+| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.037 % (zone 0), 0.026 bit and 0.037 % (zone 7), 0.022 bit and 0.032 % (zone 15) | `make accept-acq` |
+| Acquisition at 20 dB, 1,000 attempts a point | reported | 266 failed (zone 0, 18 with no load), 101 (zone 7), 39 (zone 15); 0.050, 0.045 and 0.032 bit, 0.075, 0.071 and 0.057 % rms | `make accept-acq` |
+| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.57, 1.73, 1.59 % (zones 0, 7, 15); 20 dB: 2.66 % (zone 7), 2.52 % (zone 15), zone 0 slips | `make test` (`track_jitter`) |
+| BER against the floating-point receiver, 20 dB, preset phase, adaptation on | 1.3 times or less | 0.75 (zone 0), 0.85 (zone 7), 1.20 (zone 15); 18, 1 and 1 of 489 sectors lost to the sync mark, reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
+| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 9.2 (zone 0), 24.6 (zone 7), 91.7 (zone 15); jitter 0.21, 0.11 and 0.096 bit rms; 53, 13 and 2 of 489 sectors failed | `make accept-ber` |
+| Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | 94.7 % of lines, 95.9 % of branches; 5 of 6 cover points hit | `make coverage` |
-| Mutants | every row killed or proved, at most two waived | 30 killed, 2 waived, 22 and 41 proved equivalent, 40 proved equal up to the servo MAC inputs (the rest by argument), 38 caught only by a formal check | `make mutants`, `make formal` |
-| Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +211 ps, no failing endpoint | `make synth` |
-| Worst hold slack, fast corner, before placement | 0 ps or more | +28 ps | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 469,994 cells, 38,129 flops, 60,138 um2 | `make synth` |
+| RTL coverage | 90 % of lines and branches | COVERAGE_FIGURES | `make coverage` |
+| Mutants | every row killed or proved, at most two waived | MUTANT_FIGURES | `make mutants`, `make formal` |
+| Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | SYNTH_SETUP | `make synth` |
+| Whole design, hold slack, BC corner, before placement | 0 ps or more | SYNTH_HOLD | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | SYNTH_CELLS | `make synth` |
 
-The whole-design synthesis was run on the design before the last retiming
-of the loop filter, the NCO and the acquisition fit. Those changes moved
-logic across existing registers, and unit runs of the changed units show no
-failing register-to-register path, but `make synth` of the whole design has
-not been rerun since. Timing after synthesis uses ideal clocks with no wire
-load. Place and route has not been run.
+The area of each unit, with an estimate from its datapath, is given in the
+design notes (`doc/design.rst`, section Area). The layout figures of each
+unit are given in the following table. Setup slack is the worse of the WC
+and BC corners after routing, and hold slack the worse of both.
+
+LAYOUT_TABLE
 
 ## Known issues
 
@@ -100,19 +105,16 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` fails 8 and 6 of 1,000 sectors on seeds 1 and 2. Every failed sector slips after a load that left 0.11 to 0.15 % of frequency error, beyond the loop's pull-in, and most had a gate that rose before the preamble (next two rows) |
-| Acquisition at 26 dB | `acq_stats +acq_count=256` fails 1 of 256 attempts in zone 0, against under 1 in 1,000, for the same reason |
-| Loop gain range | The integral gain is at its largest code in most zones, so the loop pulls in only about 0.10 % (zone 0) to 0.14 % of frequency error after a load. Exponents that shift left would reach a damping of 1.0 and cut zone-0 slips of replayed loads from 20 to 3 in 256 (`dv/scripts/loop_gains.py --replay`); this needs a change to the specification |
-| First window of a search | A gate that rises a few bits before the preamble puts the preamble's start into the first window, whose angle tilts the fit (about +0.03 % of frequency error in zone 0). A fit that leaves that window out was built and measured over 768 attempts a point: zone-0 failures at 26 dB fell from 2 to 1, but zone-15 failures at 20 dB rose from 43 to 97 because the fit loses a window, so it was not adopted |
-| 20 dB operation | `track_jitter` slips in zones 0 and 15 and `ber_point 2` loses lock at 20 dB; the 20 dB figures are reported, as the specification asks, and the closed-loop BER target is not met |
-| BER in zone 15 | 1.38 times the floating-point receiver against 1.3. The specified 8-tap, 32-phase interpolator at 1.03 samples per bit accounts for the loss (`dv/scripts/ber_float.py --breakdown`) |
-| Last two data bits of a sector | With a pad of coded zeros, which the EPR4 target maps to silence, the last two data bits have half the minimum distance of an error event. The testbench writes such a pad; the specification leaves the pad pattern to the formatter |
-| Interrupt test, random initial state | `regs_irq 2` stops at a zone-0 acquisition failure at 30 dB with the PR4 taps that its loss-of-lock event needs, before its flags are checked |
-| Search restarted within eight words | A read gate that falls and rises again within the last window of a search keeps the previous search's find (tested); a second restart within those words, or a zone change between the fall and the rise, is not followed and has no test |
-| Cover point | `LockSumSaturates_C` in the timing loop (a word sum of slicer errors above 2047, reachable only with a target of larger coefficients than PR4 or EPR4) is never hit, so `make coverage` fails; coverage is not yet part of `make ci` |
+| Use case one acceptance | `make accept-uc1` fails 1 of 1,000 sectors on seed 1: a zone-1 sector at -0.38 % whose load left -0.117 % of frequency error slips at data bit 932 and its mark is taken one bit late. The loop pulls in about 0.13 to 0.17 % at 26 dB, and this load with the phase error of its extrapolation exceeds it |
+| 20 dB operation | With the closed loops at 20 dB the BER is 9 to 92 times the floating-point receiver's and the jitter 0.1 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve crosses zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
+| Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
+| Design review rows 25, 27, 29 and 31 | A start held past the 12-word delay test keeps the old delay (25), a zone write during a sector can let the old zone's good packet set FREQ_VALID again (27), the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29), and with AGC off the VGA code follows a zone write inside a sector (31). None is fixed, and none has its test yet (`doc/design_review.rst`) |
+| Event-queue room of split attempts | The model assumes room for a split attempt, because the specification does not say at which word the framer frees a queue entry. A quick run of split attempts can be held by the block and not by the model |
+| Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutant 38 | Killed only by the formal check `make formal-servo-scale`; Verilator reads the out-of-range bit as zero, so no simulation test can see it |
-| Cell count | About three times the plan estimate; no area work has been done |
-| Place and route | Not run |
+| Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
+| Layout | The acquisition unit and the equalizer are above the size that this machine lays out in the time available and were not laid out (LAYOUT_NOT_RUN) |
+| Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
 
@@ -120,6 +122,6 @@ The open items are the following.
 |---|---|
 | `rtl/` | RTL, one folder per unit, each with its `.f` list; `rtl/nrc_top.f` lists the whole design |
 | `dv/` | Reference model, testbenches, tests and test inputs, formal harnesses, mutant table |
-| `doc/` | Interface specification, microarchitecture, verification plan, design review |
-| `syn/` | Elaboration and synthesis scripts |
+| `doc/` | Interface specification, design notes, verification plan, design review |
+| `syn/` | Elaboration, synthesis and layout scripts, flow configuration and constraints |
 | `sw/` | C register header |
