@@ -194,6 +194,7 @@ package nrc_tb_pkg;
   // ===========================================================================
   localparam int LatencyLimit = 64;
   localparam int QuietWords = 150;
+  localparam int StartSpacing = 8;
 
   // Delivered beat and the word whose capture edge accepted it
   typedef struct {

@@ -80,6 +80,9 @@ class nrc_sector_plan;
   longint           gate_rise;
   longint           gate_end;
 
+  // start word when the start is held past the gate rise (-1 for none)
+  longint           start_word            = -1;
+
   // wedge of a split sector, and the resync preamble start in samples
   longint           servo_rise            = -1;
   longint           servo_fall            = -1;

@@ -79,9 +79,10 @@ class nrc_acq_test extends nrc_loop_test;
   // at the word after the start word, and the result is applied in slot
   // w_e + 12, which holds word w_e + 12 - D.
   function longint clean_load_word(nrc_sector_plan plan, int z, int delay);
-    int window = zone_setup[z].win32 ? 32 : 16;
-    int count = (zone_setup[z].win_count < 2) ? 2 : int'(zone_setup[z].win_count);
-    return plan.gate_rise + window * count / 8 + 12 - delay;
+    int     window = zone_setup[z].win32 ? 32 : 16;
+    int     count = (zone_setup[z].win_count < 2) ? 2 : int'(zone_setup[z].win_count);
+    longint start = (plan.start_word >= 0) ? plan.start_word : plan.gate_rise;
+    return start + window * count / 8 + 12 - delay;
   endfunction
 
   // The delay in use is the zone's unless the caller knows better
@@ -523,7 +524,8 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
   // load of the retry, as a normal one does, because a longer one leaves the
   // loop in Acquire on the preamble tone, where the phase wanders. The retry
   // start sees the gate low for fewer than 12 words, so it keeps the delay
-  // in use.
+  // in use. A retry that rises fewer than eight words after the cut start
+  // is held until the eighth word, and its load counts from there.
   task drop_case(int z, longint drop, string what);
     nrc_sector_plan   cut;
     nrc_sector_plan   retry;
@@ -533,7 +535,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     int               state;
 
     gate_offset          = gate_placement();
-    writer.preamble_bits = retry_preamble(z, drop);
+    writer.preamble_bits = retry_preamble(z, retry_start(drop));
     writer.sync_pattern  = sync_pattern;
     writer.sync_length   = sync_length;
     writer.pad_bits      = pad_bits;
@@ -551,6 +553,7 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
     cut.gate_end = cut.gate_rise + drop;
     cut.start_time = 8.0 * cut.gate_rise - cut.gate_offset * cut.samples_per_bit;
     retry.gate_rise = cut.gate_end + drop_words;
+    retry.start_word = cut.gate_rise + retry_start(drop);
     retry.start_time = cut.start_time;
     env.source.channel.amplitude = eq_case.amplitude;
     place_bits(retry, writer.nrz, cut.start_time);
@@ -580,9 +583,15 @@ class nrc_test_gate_drop_line extends nrc_acq_test;
              state);
   endtask
 
-  function int unsigned retry_preamble(int z, longint drop);
-    int window = zone_setup[z].win32 ? 32 : 16;
-    real words = real'(drop + drop_words + window * zone_setup[z].win_count / 8 + 12 - delay_of(z));
+  // Retry start in words after the cut start, which starts on its rise
+  function longint retry_start(longint drop);
+    longint rise = drop + drop_words;
+    return (rise < StartSpacing) ? StartSpacing : rise;
+  endfunction
+
+  function int unsigned retry_preamble(int z, longint start);
+    int  window = zone_setup[z].win32 ? 32 : 16;
+    real words = real'(start + window * zone_setup[z].win_count / 8 + 12 - delay_of(z));
     return int'(gate_offset + 8.0 * words / zone_samples_per_bit(z)) + 32;
   endfunction
 
