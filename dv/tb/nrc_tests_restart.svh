@@ -34,8 +34,9 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
 
   // Preamble that runs about 32 bits past the load of an attempt starting
   // retry_words after the first rise
-  function int unsigned preamble_for(int z, longint retry_words);
-    real words = real'(retry_words + search_words(z) + 12 - delay_of(z));
+  function int unsigned preamble_for(int z, longint retry_words, int delay = -1);
+    int  used = (delay < 0) ? delay_of(z) : delay;
+    real words = real'(retry_words + search_words(z) + 12 - used);
     return int'(gate_offset + 8.0 * words / zone_samples_per_bit(z)) + 32;
   endfunction
 
@@ -251,7 +252,10 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
 
     fresh_start(z);
     gate_offset          = gate_placement();
-    writer.preamble_bits = preamble_for(z, fall + gap + 4);
+    // A write that lands in the three-word hold of the cut start holds that
+    // start past the rise, so both attempts keep the delay of zero left by
+    // the core reset and the retry loads later. Size the preamble for it.
+    writer.preamble_bits = preamble_for(z, fall + gap + 4, (issue >= fall) ? 0 : -1);
     writer.sync_pattern  = sync_pattern;
     writer.sync_length   = sync_length;
     writer.pad_bits      = pad_bits;
@@ -297,7 +301,9 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
     if (done >= write_words[Candidates-1])
       fail_test($sformatf("%s: the access ended at word %0d, past the last candidate", what, done));
 
-    finish_plans(1'b0);
+    // The candidates are compared before the plans, so that a packet the
+    // plans reject is known to be the model's or not.
+    env.wait_packets(plans.size());
     env.wait_words(20);
     feeding = 1'b0;
     foreach (candidates[k]) if (stream_matches(candidates[k])) matched.push_back(k);
@@ -312,13 +318,15 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
     line = {
       line,
       $sformatf(
-          ", %0d candidates match, applying it %0d to %0d words after the fall",
+          ", %0d candidates match, applying it %0d to %0d words after the fall, delay %0d",
           matched.size(),
           write_words[matched[0]] - cut.gate_end,
-          write_words[matched[$]] - cut.gate_end
+          write_words[matched[$]] - cut.gate_end,
+          candidates[matched[0]].delay()
       )
     };
     $display("%s", line);
+    check_plans();
 
     zone = z;
     env.scoreboard.model_off = 1'b0;
