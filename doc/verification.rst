@@ -222,13 +222,15 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Zone changes between zones 0 and 15 in both directions, then a sector
      - ``tb_top zone_extremes``
    * - Read gate dropped and raised while the delay line still holds the
-       attempt, in Search and between the find and the load
+       attempt, in Search (the retry held by the eight-word start spacing)
+       and between the find and the load
      - ``tb_top gate_drop_line``
    * - Restarts: a fall on every word of the last window of a search with
        a rise one or two words later, a second restart held by the
        eight-word rule, CTRL.ZONE written from the first rise and from the
-       fall, and written across a fall and a rise one or two words later,
-       in zones 0 and 15
+       fall, and written across a fall and a rise one or two words later
+       (in zone 15 from the three-word hold of the first start on), in
+       zones 0 and 15
      - ``tb_top gate_restart_sweep`` (``+restart_part=pairs``, ``second``,
        ``zone`` or ``race`` runs one part)
    * - Missing preamble, loss of lock
