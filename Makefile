@@ -195,13 +195,29 @@ SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
 
 # Rows proved equal to the original by equivalence induction, each with its
 # module, its file and the sources it needs
-EQUIV_ROWS       := 44 49
+EQUIV_ROWS       := 44 49 58 61
 equiv_44_MODULE  := nrc_delay_line
 equiv_44_FILE    := rtl/frontend/nrc_delay_line.sv
 equiv_44_SOURCES := rtl/common/nrc_pkg.sv
 equiv_49_MODULE  := nrc_servo_out
 equiv_49_FILE    := rtl/servo/nrc_servo_out.sv
 equiv_49_SOURCES := $(SCALE_SOURCES)
+equiv_56_MODULE  := nrc_timing_loop
+equiv_56_FILE    := rtl/timing/nrc_timing_loop.sv
+equiv_56_SOURCES := rtl/common/nrc_pkg.sv rtl/timing/nrc_timing_pkg.sv rtl/timing/nrc_slicer.sv \
+                    rtl/timing/nrc_loop_filter.sv
+equiv_58_MODULE  := nrc_loop_filter
+equiv_58_FILE    := rtl/timing/nrc_loop_filter.sv
+equiv_58_SOURCES := rtl/common/nrc_pkg.sv rtl/timing/nrc_timing_pkg.sv
+equiv_61_MODULE  := nrc_nco
+equiv_61_FILE    := rtl/timing/nrc_nco.sv
+equiv_61_SOURCES := rtl/common/nrc_pkg.sv
+equiv_64_MODULE  := nrc_correlator
+equiv_64_FILE    := rtl/seq/nrc_correlator.sv
+equiv_64_SOURCES := rtl/common/nrc_pkg.sv rtl/common/nrc_cordic.sv rtl/seq/nrc_tone_table_pkg.sv
+equiv_66_MODULE  := nrc_acq_fit
+equiv_66_FILE    := rtl/seq/nrc_acq_fit.sv
+equiv_66_SOURCES := rtl/common/nrc_pkg.sv rtl/seq/nrc_acq_pkg.sv
 
 EQUIV_SCRIPT = read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) $(equiv_$*_FILE) \
                    --top $(equiv_$*_MODULE); \
