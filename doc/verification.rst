@@ -803,12 +803,12 @@ takes its mutant from the table with ``mutants.py apply``, and section
    * - ``formal-delay-quiet``
      - 43
      - Miter of the delay lines, k-induction at depth 1
-   * - ``formal-equiv-44``, ``formal-equiv-49``
-     - 44, 49
+   * - ``formal-equiv-44``, ``-49``, ``-58``, ``-61``
+     - 44, 49, 58, 61
      - ``equiv_simple`` and ``equiv_induct`` against the original
 
 ``make formal JOBS=3`` passed every proof in 7.9 minutes on the shared
-development machine.
+development machine, before the targets of rows 58 and 61 were added.
 
 Each proof was run once against a broken design or environment and did not
 pass. The NCO proof was run with the loop step allowed below 0x400000 and
@@ -843,14 +843,25 @@ takes only lines with an ordering comparison and moves its limit by one
 at the window, delay, tolerance and pointer limits. ``mutants.py check``
 lists the rows whose line is gone. Rows 37 to 40 were drawn in the
 servo estimator, and rows 41 and 42 in the equalizer adaptation, which run
-``tb_top lms_converge``.
+``tb_top lms_converge``. Rows 43 to 46 were drawn in the delay line, which
+runs ``tb_top delay_change``, rows 47 and 48 in the APB bridge and rows 49
+to 51 in the servo output stage. Rows 52 to 70 were drawn after the loop,
+acquisition and sequencer changes were merged, three or more in each of the
+slicer, the detectors of the timing loop, the loop filter, the NCO, the
+correlator, the acquisition fit and the slot logic. The timing rows and the
+correlator and fit rows run ``tb_top loop_response``, and the slot rows
+``tb_top loss_of_lock``. Rows 43, 44, 49, 52, 53, 55, 56, 58, 59, 61, 62,
+64, 66, 67, 69 and 70 were drawn with ``--limits``.
 
 A surviving row gets a new test or is proved equivalent, and at most two rows
 are waived, each with its reason in the table. A proved row carries
 ``equivalent:`` in its note and is listed by ``make mutants`` but not run.
 
-The outcome of the last full run, with the proofs that followed it, is given
-in the following table.
+The outcome is given in the following table. Rows 1 to 51 were run by the
+whole CI run described in section `Coverage`_, before the merge, and rows 52
+to 70 after it with ``mutants.py run --rows``. Rows in files that the merge
+changed (the framer, the acquisition front end, the interpolator and the
+equalizer) have not been run again since.
 
 .. list-table::
    :header-rows: 1
@@ -859,17 +870,45 @@ in the following table.
    * - Outcome
      - Rows
    * - Killed
-     - 30, every one by a failing test or a firing assertion
+     - 41, every one by a failing test or a firing assertion
    * - Waived
-     - 2 (rows 2 and 35), each with its reason in the table
+     - 1 (row 35), with its reason in the table
    * - Proved equivalent
-     - 3 (rows 22, 40 and 41)
+     - 8 (rows 22, 40, 41, 43, 44, 49, 58 and 61)
    * - Killed by a formal check alone
      - 1 (row 38), marked known in the table
    * - Survived, open
-     - 0
+     - 12 (rows 52, 53, 55, 56, 57, 59, 60, 64, 66, 67, 69 and 70)
    * - Not built or timed out
      - 0
+
+Row 2 left the table after the merge because its line in the acquisition
+front end is gone. ``make mutants`` fails while rows survive.
+
+The open rows are the following. Rows 52 and 53 change only
+``table_sorted`` in the slicer, which feeds nothing but ``TableSorted_A``.
+Row 53 weakens that check. Row 52 asks for strictly rising thresholds, which
+hold for a unit U of 1 to 31 because each threshold is U times the sum of two
+strictly rising levels. A proof of both on the slicer alone did not close by
+k-induction at depth 4 within 10 minutes. Rows 56 and 64 move a clamp onto
+its limit value (LockMax in the lock detector, CleanMax in the correlator)
+and row 66 changes the weight table of the fit at a window count of two,
+which maps to two either way. Their equivalence runs (``formal-equiv-56``,
+``-64`` and ``-66``) had not finished. Row 59 widens ``prop_clipped`` in the
+loop filter, which feeds only ``PropHeldAtLimit_A`` and the cover point
+``PropSaturates_C``. A proportional term of exactly PropMax is held at
+PropMax, so that assertion still holds. Row 55 adds the terms of the first
+lane past the word's count to the timing-loop sums, which change nothing
+when that lane carries a zero sample.
+
+Rows 57, 60, 67, 69 and 70 need new tests. Row 57 subtracts the gain terms
+in the gain-error sum, and ``loop_response`` does not see it. Row 60 adds a
+carry to the flywheel step while the frequency integrator sits at its lower
+limit, which no test reaches (``nrc_loop_filter.sv`` lines 97 to 100 are
+uncovered). Row 67 rejects a held frequency whose difference from the
+measurement equals FREQ_TOL << 8 exactly. Row 69 lets the slot logic use an
+event port one past the last, and row 70 allows a split at the last bit of
+the sector.
 
 Row 7 widens the select that forms the head index of the beat queue in the
 framer emitter. The queue still reads the right entry, because only the two
@@ -939,10 +978,11 @@ delay change finds the line quiet, and a change needs 12 words with the read
 gate low, which are all the entries either loop reads.
 ``make formal-delay-quiet`` proves on a miter of the two delay lines, by
 k-induction at depth 1 from reset, that the outputs agree and that the
-mutant's check never fails. Rows 44 and 49 move a clamp limit onto the
-clamp value itself (a DELAY of 12 becomes 12, a burst value of 0 becomes 0).
-``make formal-equiv-44`` and ``make formal-equiv-49`` prove each equal to
-the original with ``equiv_simple`` and ``equiv_induct``. The same recipe
+mutant's check never fails. Rows 44, 49, 58 and 61 move a clamp limit onto
+the clamp value itself (a DELAY of 12 becomes 12, a burst value of 0 becomes
+0, a proportional term of PropMax becomes PropMax and a load step of StepMin
+becomes StepMin). ``make formal-equiv-44`` and the targets of the other rows
+prove each equal to the original with ``equiv_simple`` and ``equiv_induct``. The same recipe
 fails on row 51, which is not equivalent, with 87 unproven cells.
 
 Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
