@@ -702,6 +702,18 @@ the testbench has no covergroups or cover properties of its own.
      - ``nrc_timing_loop``
      - 0
 
+The same run on the tree after the loop, acquisition, sequencer,
+interpolator and test changes were merged ran 118 tests. 114 passed, the
+known issues ``track_jitter 1`` and ``ber_point 2`` failed, and
+``gate_drop_line 1`` (load word 3533 where 3530 was expected) and
+``gate_restart_sweep 4`` (wrong first data bit in zone 15) failed without
+being known issues, so the stage fails on them too. Lines were 94.6 %
+(1602 of 1694) and branches 95.6 % (863 of 903). Five of nine cover points
+were hit. ``LockSumSaturates_C`` stays unhit although ``lock_sum_target 1``
+passes, and the three new points of the loop filter (``PropSaturates_C``,
+``IntegTermSaturates_C`` and ``IntegratorSaturates_C``) are not hit by any
+test.
+
 ``LockSumSaturates_C`` marks a word sum of slicer error magnitudes above
 2047. With the PR4 and EPR4 targets a word sum stays below that, and only a
 target with larger coefficients and a large unit could reach it, which no
