@@ -1530,6 +1530,62 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     select_loop_zone(test_zone);
   endtask
 
+  // ===========================================================================
+  // Loop terms
+  // ===========================================================================
+  // Both gain sets of the zone at KP = KI = 255 with exponents of -16 shift
+  // every nonzero phase sum past the 26-bit proportional limit, a sum of 129
+  // past the 32-bit integral term, and the integrator to its limit within a
+  // few words. The sector is judged against the model word by word.
+  localparam int ExtremeExponent = 16;  // -16 in five bits
+
+  task loop_terms();
+    nrc_sector_plan plan;
+    logic [31:0]    saved_acq;
+    logic [31:0]    saved_trk;
+    logic [31:0]    extreme;
+    int             first;
+    int             prop_words = 0;
+    int             term_words = 0;
+    int             freq_words = 0;
+
+    extreme = 32'(255) | (32'(ExtremeExponent) << 8) | (32'(255) << 16) |
+        (32'(ExtremeExponent) << 24);
+    env.wait_quiet();
+    env.reg_read(nrc_off_zone_acq(test_zone), saved_acq);
+    env.reg_read(nrc_off_zone_trk(test_zone), saved_trk);
+    env.reg_write(nrc_off_zone_acq(test_zone), extreme);
+    env.reg_write(nrc_off_zone_trk(test_zone), extreme);
+    env.wait_words(8);
+    first = env.model.word_log.size();
+
+    plan = loop_plan(ExpectAny, 0.0, 4.0);
+    plan.writer = new_writer(sector_bits);
+    schedule(plan);
+    finish_plans();
+    check_loop_registers("after the loop-term sector");
+
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      longint scaled;
+      if (!env.model.word_log[i].active) continue;
+      scaled = (longint'(env.model.word_log[i].phase_sum) * 255) <<< 16;
+      if (scaled >= (longint'(1) <<< 25) || scaled < -(longint'(1) <<< 25)) prop_words++;
+      if (scaled >= (longint'(1) <<< 31) || scaled < -(longint'(1) <<< 31)) term_words++;
+      if (env.model.word_log[i].freq == 32'sh7FFF_FFFF ||
+          env.model.word_log[i].freq == -32'sh8000_0000)
+        freq_words++;
+    end
+    $display("loop terms: %0d words past the proportional limit, %0d past the integral limit, %0d with the integrator at its limit",
+             prop_words, term_words, freq_words);
+    if (prop_words == 0) fail_test("loop terms: no proportional term reached its limit");
+    if (term_words == 0) fail_test("loop terms: no integral term reached its limit");
+    if (freq_words == 0) fail_test("loop terms: the integrator never reached its limit");
+
+    env.wait_quiet();
+    env.reg_write(nrc_off_zone_acq(test_zone), saved_acq);
+    env.reg_write(nrc_off_zone_trk(test_zone), saved_trk);
+  endtask
+
   virtual task body();
     void'($value$plusargs("zone=%d", test_zone));
     setup_loops("eq_pr4_d20.txt", "table");
@@ -1541,6 +1597,7 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     join_none
     gain_error();
     lock_sum();
+    loop_terms();
     check_loop_registers("at the end");
   endtask
 
