@@ -24,8 +24,7 @@ class nrc_loop_test extends nrc_test_base;
   // bit errors at 26 dB even with the preset phase, so they are kept for the
   // floor record only. The mark may carry two errors because the first bits
   // after the load still see the phase error that the load left.
-  task setup_loops(string case_name = "eq_epr4_d20.txt",
-                   string gains_name = "reset");
+  task setup_loops(string case_name = "eq_epr4_d20.txt", string gains_name = "reset");
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("loop_gains=%s", gains_name));
     void'($value$plusargs("thresh_fraction=%f", threshold_fraction));
@@ -1540,14 +1539,14 @@ class nrc_test_loop_saturation extends nrc_loop_test;
   localparam int ExtremeExponent = 16;  // -16 in five bits
 
   task loop_terms();
-    nrc_sector_plan plan;
-    logic [31:0]    saved_acq;
-    logic [31:0]    saved_trk;
-    logic [31:0]    extreme;
-    int             first;
-    int             prop_words = 0;
-    int             term_words = 0;
-    int             freq_words = 0;
+    nrc_sector_plan        plan;
+    logic           [31:0] saved_acq;
+    logic           [31:0] saved_trk;
+    logic           [31:0] extreme;
+    int                    first;
+    int                    prop_words = 0;
+    int                    term_words = 0;
+    int                    freq_words = 0;
 
     extreme = 32'(255) | (32'(ExtremeExponent) << 8) | (32'(255) << 16) |
         (32'(ExtremeExponent) << 24);
@@ -1575,8 +1574,9 @@ class nrc_test_loop_saturation extends nrc_loop_test;
           env.model.word_log[i].freq == -32'sh8000_0000)
         freq_words++;
     end
-    $display("loop terms: %0d words past the proportional limit, %0d past the integral limit, %0d with the integrator at its limit",
-             prop_words, term_words, freq_words);
+    $display(
+        "loop terms: %0d words past the proportional limit, %0d past the integral limit, %0d with the integrator at its limit",
+        prop_words, term_words, freq_words);
     if (prop_words == 0) fail_test("loop terms: no proportional term reached its limit");
     if (term_words == 0) fail_test("loop terms: no integral term reached its limit");
     if (freq_words == 0) fail_test("loop terms: the integrator never reached its limit");
