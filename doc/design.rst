@@ -1266,9 +1266,10 @@ Synthesis
 =========
 
 The design is synthesized for the ASAP7 library with the OpenROAD flow and
-timed at its slow corner (WC) with ``clk_i`` at 2.5 ns. A unit can be
-synthesized on its own by naming its top module and file lists, and the
-reports are written under ``build/synth/reports``:
+timed at its slow corner (WC) for setup and its fast corner (BC) for hold,
+with ``clk_i`` at 2.5 ns. A unit can be synthesized on its own by naming its
+top module and file lists, and the reports are written under
+``build/synth/reports``:
 
 .. code-block:: text
 
@@ -1281,80 +1282,228 @@ is required 1.0 ns before the next one. Most unit inputs are flop outputs of
 the neighbouring unit, and a path from such an input that fails only in the
 unit run is judged in the whole-design run.
 
-Unit results
+Whole design
 ------------
 
-The results of the unit runs are given in the following table. The slack is
-the worst setup slack at the WC corner over all paths, before and after the
-changes of the next section, and the cell counts are those after them. The
-register-to-register slack leaves the port budgets out.
+WHOLE_DESIGN
+
+Area
+----
+
+The area of each unit, synthesized alone, is given in the following table
+with an estimate formed from its datapath (section `Estimate`_). The units
+changed by the interpolator widths, the loop gains, the fit and the restart
+rules were run on the landed RTL. The others have not changed since their
+runs. The slack is the worst setup slack of the unit run at the WC corner,
+including its port budgets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 30 9 9 10 10 15
+   :widths: 16 8 7 8 8 6 9 38
 
    * - SYNTH_TOP
-     - SYNTH_F
      - Cells
-     - Registers
-     - Slack before (ps)
-     - Slack after (ps)
-     - Register to register (ps)
-   * - ``nrc_framer``
-     - ``rtl/common/common.f rtl/seq/seq.f``
-     - 58,649
-     - 5,684
-     - +229.2
-     - +229.2
-     - +962.9
-   * - ``nrc_timing_loop``
-     - ``rtl/common/common.f rtl/timing/timing.f``
-     - 33,499
-     - 1,207
-     - −42.9
-     - −24.3
-     - +875.0
-   * - ``nrc_nco``
-     - ``rtl/common/common.f rtl/timing/timing.f``
-     - 5,787
-     - 176
-     - +192.0
-     - +292.7
-     - +1,243.0
-   * - ``nrc_servo``
-     - ``rtl/common/common.f rtl/servo/servo.f``
-     - 42,183
-     - 2,298
-     - +363.6
-     - +363.6
-     - +363.6
-   * - ``nrc_interp``
-     - ``rtl/common/common.f rtl/interp/interp.f``
-     - 24,825
-     - 722
-     - +275.7
-     - +275.7
-     - +1,220.7
+     - Flops
+     - Area (um2)
+     - Estimate
+     - Ratio
+     - Slack (ps)
+     - Main contributors and reason for any excess
    * - ``nrc_frontend``
-     - ``rtl/common/common.f rtl/frontend/frontend.f``
      - 1,291
      - 160
+     - 183
+     - 1,490
+     - 0.87
      - +614.1
-     - +614.1
-     - +1,469.0
+     - DC-free word, word sum tree, capture word
+   * - ``nrc_delay_line``
+     - 4,115
+     - 844
+     - 603
+     - 972
+     - 4.23
+     - +1,330.0
+     - 12 words of 53 bits and 12 DC estimates with their selects, which the
+       estimate leaves out. Every history flop is reset, so each maps to a
+       flop and an inverter
+   * - ``nrc_interp``
+     - 24,473
+     - 690
+     - 2,882
+     - 13,596
+     - 1.80
+     - +265.2
+     - 64 products from the 32-phase table and 64 eight-way tap selects.
+       Products map to 5 to 7 cells per product bit, not the 1.5 of the rule
+   * - ``nrc_compactor``
+     - 885
+     - 110
+     - 115
+     - 940
+     - 0.94
+     - +1,102.5
+     - Merge select by the residue count
    * - ``nrc_equalizer``
-     - ``rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f``
-     - 91,493
-     - 2,246
-     - +92.3
-     - +92.3
-     - +983.4
+     - 68,221
+     - 2,050
+     - 8,224
+     - 47,451
+     - 1.44
+     - +338.5
+     - 80 products of 8-bit samples and 10-bit taps, a second slicer in the
+       LMS unit (section `Excess`_). The samples were 12 bits (91,493 cells)
+       until the BER measurement of section `Interpolator table and widths`_
+       showed that 8 are enough
+   * - ``nrc_timing_loop``
+     - 32,703
+     - 1,219
+     - 3,916
+     - 27,644
+     - 1.18
+     - −46.6
+     - Slicer with its level table, lane terms, loop filter. The failing
+       paths start at the unit's ``eq_i`` input (section `Paths left open`_)
+   * - ``nrc_nco``
+     - 5,787
+     - 176
+     - 674
+     - 3,646
+     - 1.59
+     - +292.7
+     - Positions formed twice, for a running word and a load word, to take
+       the load off the phase path
+   * - ``nrc_acq``
+     - 96,492
+     - 7,061
+     - 12,166
+     - 47,370
+     - 2.04
+     - −387.3
+     - Correlator, cosine-table lookups, fit, 16-entry event queue that
+       carries 116 bits of attempt settings in every entry (section
+       `Excess`_). The estimate is that of the unit before the first-window
+       tests and the restart rules. The failing paths start at the unit's
+       ``cfg_i`` input
+   * - ``nrc_det_engine``
+     - 23,178
+     - 1,599
+     - 2,976
+     - 20,355
+     - 1.14
+     - +460.7
+     - Branch and joint sums, add-compare-select of eight states, survivors
+   * - ``nrc_det_dispatch``
+     - 151
+     - 13
+     - 16
+     - 67
+     - 2.25
+     - +1,326.6
+     - Control decode and reset flops only
+   * - ``nrc_det_merge``
+     - 24,253
+     - 4,125
+     - 3,385
+     - 23,623
+     - 1.03
+     - +673.4
+     - Six parked results of 664 bits, metric comparators
+   * - ``nrc_det_postcoder``
+     - 328
+     - 67
+     - 46
+     - 133
+     - 2.47
+     - +1,277.7
+     - Output register with enable and reset
+   * - ``nrc_framer``
+     - 28,620
+     - 3,290
+     - 3,732
+     - 32,520
+     - 0.88
+     - +86.9
+     - Eight attempt records with 24-bit indices, sync search, packing. The
+       framer held 16 records with 32-bit indices (58,649 cells) until the
+       specification bounded the attempts in flight to eight and an
+       attempt's span to 2^19 words
+   * - ``nrc_skid``
+     - 3,446
+     - 647
+     - 487
+     - 1,433
+     - 2.40
+     - +1,103.2
+     - Seven beats of 78 bits with write enables and a seven-way read select
+   * - ``nrc_servo``
+     - SERVO_CELLS
+   * - ``nrc_regfile``
+     - REGFILE_CELLS
+   * - ``nrc_apb_bridge``
+     - 437
+     - 131
+     - 75
+     - 216
+     - 2.02
+     - +1,412.2
+     - Crossing registers and synchronizers
 
-A whole-design run (``make synth``) of the design before these changes has
-no failing setup or hold endpoint. Its worst setup slack is +211.1 ps, in
-the servo CORDIC stages, and the paths that end in the framer and in the NCO
-keep +239.4 ps and +211.3 ps. The worst NCO path starts in the acquisition
-unit and reaches the bit count through the load.
+Estimate
+~~~~~~~~
+
+The estimate counts the operators of the elaborated RTL, read with
+``read_slang`` and reduced with ``proc``, ``flatten``, ``opt -full``,
+``wreduce`` and ``memory``, so the widths are those left after constant and
+sign bits are removed. An adder, subtracter or magnitude comparator costs 6
+cells per bit, an N by M multiplier N·M·1.5 cells and a flop 1 cell, or 2
+with an enable. Selects, table lookups, equality tests and shifts are not
+counted. Checked against the detector engine (127 adders with 1,957 bits, 48
+comparators of 20 bits, 1,618 flops), the rules give 20,355 cells against
+23,178 measured.
+
+The multiplier and flop rules are low for this flow. Mapped alone, a signed
+12 by 10 multiplier takes 879 cells, a 9 by 8 multiplier 484 and a 7 by 3
+multiplier 102, which is 5 to 7.3 cells per product bit. ASAP7 has no enable
+flop, and its reset flop has only an inverted output, so a flop with reset
+and enable maps to four cells. The control and storage units therefore come
+out at about twice their estimate.
+
+Excess
+~~~~~~
+
+The following savings were found and not taken, because they change units
+whose figures are otherwise final:
+
+* The LMS unit has its own slicer (``nrc_eq_adapt.sv``) beside that of the
+  timing loop, on the same target and the same equalizer word in the same
+  cycle. One slicer can feed both, which saves about 15,000 cells.
+* Each of the 16 entries of the event queue (``nrc_acq_queue.sv``) holds
+  SECTOR_BITS, SPLIT_BITS and the sync settings, 116 bits that only start
+  and resume events use. A table of a few entries, one for each attempt in
+  the queue, would hold them once and save about 1,800 flops.
+* The detector merge parks each finished window in the slot of its engine.
+  A window finishes at most every four cycles, so at most three of the six
+  slots hold one at a time, and a ring of three slots would save about 2,000
+  flops. This follows from the dispatch and merge timing and has not been
+  checked in simulation.
+* The framer records still keep their own copy of the 78 bits of sync
+  settings.
+
+Layout
+------
+
+Each unit is laid out alone with the stock OpenROAD flow on ASAP7 at a
+2.5 ns clock, with ``syn/config.mk`` and ``syn/constraints.sdc``, the same
+port budgets as the unit synthesis runs, minimum and maximum delays on every
+port, and recovery and removal timed on the built reset tree. The whole
+design is several times the size that this flow routes on one machine, so
+the detector is laid out as one engine. ``make pnr`` lays out the units of
+``PNR_UNITS`` and ``make pnr-report`` reads them. The results are given in
+the following table, with the setup and hold slack the worst over the WC and
+BC corners after routing.
+
+LAYOUT_DESIGN
 
 Changed paths
 -------------
