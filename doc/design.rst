@@ -1437,9 +1437,26 @@ including its port budgets.
      - +1,103.2
      - Seven beats of 78 bits with write enables and a seven-way read select
    * - ``nrc_servo``
-     - SERVO_CELLS
+     - 42,183
+     - 2,298
+     - 5,078
+     - 30,822
+     - 1.37
+     - +363.6
+     - Shared MAC (16 products), CORDIC, window plan and result FIFOs
    * - ``nrc_regfile``
-     - REGFILE_CELLS
+     - 31,790
+     - 4,902
+     - 4,244
+     - 11,296
+     - 2.81
+     - −139.7
+     - Zone table of 16 by 169 bits, two servo weight banks, configuration
+       and status registers, and the read select, which the estimate leaves
+       out. Every flop is reset. The failing paths run from the unit's
+       ``reg_addr_i`` input through the read select to its ``reg_rdata_o``
+       output, which meet only the two port budgets in series; in the whole
+       design both ends are flops of the bridge
    * - ``nrc_apb_bridge``
      - 437
      - 131
