@@ -85,7 +85,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | COVERAGE_FIGURES | `make coverage` |
+| RTL coverage | 90 % of lines and branches | 95.2 % of lines, 95.6 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | MUTANT_FIGURES | `make mutants`, `make formal` |
 | Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | SYNTH_SETUP | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | SYNTH_HOLD | `make synth` |
