@@ -1285,7 +1285,57 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-WHOLE_DESIGN
+The whole design of the landed RTL synthesizes to 434,901 cells with 36,700
+flops and 55,964 um2 of cell area. No setup endpoint fails at the WC corner
+and no hold endpoint at either corner. Timing after synthesis uses ideal
+clocks and no wire load, and the recovery and removal checks of the reset
+pins are left to the layout runs, because the reset nets have no buffer tree
+yet. The worst path of each group is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Group
+     - Setup slack (ps)
+     - Worst path
+   * - ``u_acq``
+     - +30.7
+     - Correlator image word to the cleaned window sum
+   * - ``u_nco``
+     - +32.2
+     - Register-file configuration to the bit count
+   * - ``clk_i`` (other units)
+     - +131.2
+     - Register-file configuration to the loop-filter step
+   * - ``u_interp``
+     - +280.2
+     - Register-file configuration to the interpolator pair sums
+   * - ``u_det``
+     - +411.2
+     - Within an engine's result register
+   * - ``u_frontend``
+     - +589.4
+     - DC estimate update
+   * - ``u_framer``
+     - +601.9
+     - Bit count to the beat queue
+   * - ``u_equalizer``
+     - +635.0
+     - Pair sums to the equalizer output
+   * - ``u_regfile``
+     - +959.5
+     - Framer pointer to the interrupt flags
+   * - ``u_skid``
+     - +1,088.5
+     - TREADY to the beat queue
+   * - Hold, BC corner
+     - +28.3
+     - Within the correlator CORDIC
+
+The paths that fail in the unit runs of the acquisition unit, the timing
+loop and the register file start or end at unit ports whose budgets do not
+apply inside the whole design, where they meet with the slack above.
 
 Area
 ----

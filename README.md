@@ -87,9 +87,9 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 95.2 % of lines, 95.6 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | MUTANT_FIGURES | `make mutants`, `make formal` |
-| Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | SYNTH_SETUP | `make synth` |
-| Whole design, hold slack, BC corner, before placement | 0 ps or more | SYNTH_HOLD | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | SYNTH_CELLS | `make synth` |
+| Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | +30.7 ps (acquisition correlator), no failing endpoint | `make synth` |
+| Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 434,901 cells, 36,700 flops, 55,964 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
