@@ -57,7 +57,7 @@ is not needed. CI installs ccache from Debian.
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make ci` | Lint, elaboration, coverage (which runs the test list), formal and mutants; this is the test command that CI runs (`.ci/run`) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 31 minutes on eight cores shared with other jobs) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
@@ -86,7 +86,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 95.2 % of lines, 95.6 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
-| Mutants | every row killed or proved, at most two waived | MUTANT_FIGURES | `make mutants`, `make formal` |
+| Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
 | Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | +30.7 ps (acquisition correlator), no failing endpoint | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 434,901 cells, 36,700 flops, 55,964 um2 | `make synth` |
@@ -111,7 +111,7 @@ The open items are the following.
 | Design review rows 25, 27, 29 and 31 | A start held past the 12-word delay test keeps the old delay (25), a zone write during a sector can let the old zone's good packet set FREQ_VALID again (27), the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29), and with AGC off the VGA code follows a zone write inside a sector (31). None is fixed, and none has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model assumes room for a split attempt, because the specification does not say at which word the framer frees a queue entry. A quick run of split attempts can be held by the block and not by the model |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
-| Mutant 38 | Killed only by the formal check `make formal-servo-scale`; Verilator reads the out-of-range bit as zero, so no simulation test can see it |
+| Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, below the three a unit that the verification plan asks for |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
 | Layout | The acquisition unit and the equalizer are above the size that this machine lays out in the time available and were not laid out (LAYOUT_NOT_RUN) |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
