@@ -96,7 +96,14 @@ design notes (`doc/design.rst`, section Area). The layout figures of each
 unit are given in the following table. Setup slack is the worse of the WC
 and BC corners after routing, and hold slack the worse of both.
 
-LAYOUT_TABLE
+| Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | DRC | Cells | Core (um2) | Utilization | Result |
+|---|---|---|---|---|---|---|---|---|
+| `nrc_det_engine` (one of six) | +337.4 | 0 | +27.7 | 0 | 24,307 | 7,423 | 41.2 % | Routed, met |
+| `nrc_nco` | +114.4 | 0 | +33.0 | 0 | 6,252 | 1,671 | 41.4 % | Routed, met |
+| `nrc_frontend` | +600.7 | 0 | +26.3 | 0 | 1,860 | 449 | 48.2 % | Routed, met |
+| `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
+| `nrc_framer` | +13.4 after clock tree | 0 | +20.0 after clock tree | not routed | 29,570 | | | Detailed route unfinished at the time of writing (9,304 violations after its first pass); one attempt |
+| `nrc_acq`, `nrc_equalizer`, `nrc_servo`, `nrc_interp`, `nrc_regfile` | | | | | | | | Not run |
 
 ## Known issues
 
@@ -113,7 +120,7 @@ The open items are the following.
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, below the three a unit that the verification plan asks for |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | The acquisition unit and the equalizer are above the size that this machine lays out in the time available and were not laid out (LAYOUT_NOT_RUN) |
+| Layout | Three units are routed with no violation (`make pnr`). The timing loop and the framer reached the clock tree with positive slack, but their detailed routes did not finish in one attempt. The acquisition unit (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator, the interpolator and the register file were not run |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
