@@ -1676,9 +1676,13 @@ one set of positions and comparisons. The path from ``load_i`` takes
 Paths left open
 ---------------
 
-The ten failing endpoints of the ``nrc_timing_loop`` run run from ``eq_i``
-through the slicer decisions to the phase terms of e6 (−24.3 ps). ``eq_i``
-is the output register of the equalizer, and the path takes 1.49 ns from it,
-so it fails only against the input budget of the unit run. No other path of
-these units fails in its unit run, and no path needed a change to a timing
-of the specification.
+The 11 failing endpoints of the ``nrc_timing_loop`` unit run go from
+``eq_i`` through the slicer decisions to the phase terms of e6 (−46.6 ps).
+``eq_i`` is the output register of the equalizer, so the paths fail only
+against the input budget of the unit run. In the same way the failing paths
+of the ``nrc_acq`` run start at its ``cfg_i`` input (the zone-change compare
+in series with the start and the correlator's first lane phases) and those
+of the ``nrc_regfile`` run go from its address input to its read data
+output. In the whole design all three end on flops with positive slack
+(section `Whole design`_), and no path needed a change to a timing of the
+specification.

@@ -102,7 +102,7 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_nco` | +114.4 | 0 | +33.0 | 0 | 6,252 | 1,671 | 41.4 % | Routed, met |
 | `nrc_frontend` | +600.7 | 0 | +26.3 | 0 | 1,860 | 449 | 48.2 % | Routed, met |
 | `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
-| `nrc_framer` | +13.4 after clock tree | 0 | +20.0 after clock tree | not routed | 29,570 | | | Detailed route unfinished at the time of writing (9,304 violations after its first pass); one attempt |
+| `nrc_framer` | +13.4 after clock tree | 0 | +20.0 after clock tree | not routed | 29,570 | | | Detailed route unfinished when these figures were taken (9,304 violations after its first pass); one attempt |
 | `nrc_acq`, `nrc_equalizer`, `nrc_servo`, `nrc_interp`, `nrc_regfile` | | | | | | | | Not run |
 
 ## Known issues
