@@ -335,7 +335,8 @@ synth:
 # as one engine. make pnr-<unit> lays out one unit, make pnr-report reads
 # the routed units and fails on a miss or a missing report.
 PNR_WORK  ?= $(abspath $(BUILD))/pnr
-PNR_UNITS ?= det_engine timing_loop nco acq equalizer framer servo interp frontend regfile
+PNR_UNITS ?= det_engine det_dispatch det_merge det_postcoder timing_loop nco acq equalizer \
+             framer skid servo interp compactor frontend delay_line regfile apb_bridge
 
 pnr_det_engine  := rtl/common/common.f rtl/det/det.f
 pnr_timing_loop := rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f
@@ -347,6 +348,13 @@ pnr_servo       := rtl/common/common.f rtl/servo/servo.f
 pnr_interp      := rtl/common/common.f rtl/interp/interp.f
 pnr_frontend    := rtl/common/common.f rtl/frontend/frontend.f
 pnr_regfile     := rtl/common/common.f rtl/regs/regs.f
+pnr_det_dispatch  := $(pnr_det_engine)
+pnr_det_merge     := $(pnr_det_engine)
+pnr_det_postcoder := $(pnr_det_engine)
+pnr_skid          := $(pnr_framer)
+pnr_compactor     := $(pnr_interp)
+pnr_delay_line    := $(pnr_frontend)
+pnr_apb_bridge    := $(pnr_regfile)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report

@@ -9,13 +9,32 @@
 # target from the first clk_period line, which must therefore stay the first
 # period in the file.
 set clk_period         2500
-set pclk_period       10000
+set pclk_period        2500
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 if {[llength [get_ports -quiet pclk_i]] > 0} {
   create_clock -name pclk_i -period $pclk_period [get_ports pclk_i]
-  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
+}
+
+# ------------------------------------------------------------------------------
+# Clock crossings
+# ------------------------------------------------------------------------------
+# The crossings are the bridge request payload and the request and
+# core-in-reset levels into the word clock, and the response, the acknowledge
+# and the interrupt into pclk_i. The four-phase handshake reads the payload
+# and the response two or more receiving edges after they settle, and each
+# level enters a two-flop synchronizer. Every crossing path is therefore
+# bounded to one period of its receiving clock, without clock latency, and
+# hold is not checked across the domains because the clocks have no phase
+# relation.
+if {[llength [get_clocks -quiet pclk_i]] > 0} {
+  set_max_delay -ignore_clock_latency -from [get_clocks clk_i] -to [get_clocks pclk_i] \
+      $pclk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk_i] -to [get_clocks clk_i] \
+      $clk_period
+  set_false_path -hold -from [get_clocks clk_i] -to [get_clocks pclk_i]
+  set_false_path -hold -from [get_clocks pclk_i] -to [get_clocks clk_i]
 }
 
 # ------------------------------------------------------------------------------
