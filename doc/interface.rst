@@ -221,9 +221,10 @@ VGA code and AFE
 ``2^((code - 128) / 32)``. A value that appears on ``vga_code_o`` after edge
 *t* applies to the ADC words presented from cycle *t* + 4 onward.
 
-With AGC disabled (``CTRL.AGC_EN`` = 0) the code is the VGA field of the
-selected zone, registered. With AGC enabled it follows the gain loop of
-section `Gain loop`_.
+The code is the upper byte of the gain integrator ``A`` of section `Gain
+loop`_, registered. With AGC disabled (``CTRL.AGC_EN`` = 0) ``A`` changes only
+at a start, so a new zone's VGA field reaches the code at the first start in
+that zone.
 
 Data stream
 -----------
@@ -690,11 +691,12 @@ those of the timing loop. The update for the word in slot *t* lands at edge
 sat_u16(A + sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the twelfth edge
 after the capture edge of the word that holds the window's last sample. A
 start on word *w* that loads the zone step (section `Starts and the held
-frequency`_) loads ``A`` from the zone's VGA field at edge *w* + 1. When two
+frequency`_) loads ``A = 256·VGA`` from the zone's VGA field at edge *w* + 1. When two
 updates of ``A`` land on one edge, the start's load wins over both others
 and the tone update wins over the decision-directed one, and the losing
-updates are lost. While AGC is disabled ``A`` follows the VGA field of the
-zone that ``CTRL.ZONE`` selects.
+updates are lost. While AGC is disabled every start on word *w* loads
+``A = 256·VGA`` from its zone's VGA field at edge *w* + 1, and ``A`` holds
+between starts.
 
 Preamble correlator
 -------------------
@@ -851,8 +853,9 @@ with ``x`` and ``y`` two bits wider than the input, and the angle modulo
 Starts and the held frequency
 -----------------------------
 
-A frequency-valid flag is set when a packet completes without BAD and is
-cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
+A frequency-valid flag is set when a packet completes without BAD, unless
+``CTRL.ZONE`` has changed since the capture edge of that packet's start word.
+It is cleared by reset, by a change of ``CTRL.ZONE`` and by any bad packet. A
 packet completes when the framer hands on its last beat, which can be up to
 64 words after the attempt's end, so a start within 64 words of the previous
 attempt's end may see the flag before or after that packet's update. A start
@@ -1117,8 +1120,8 @@ section `Loop filter and NCO step`_ throughout.
        start for three words
    * - After the start word, during the attempt, its wedge or its resume
      - Used from the next start on. A change of CTRL.ZONE clears the
-       frequency-valid flag at once, and the VGA code follows CTRL.ZONE
-       while AGC is disabled
+       frequency-valid flag at once, and the attempt's packet then leaves
+       the flag clear
    * - After the gate event, while windows, a load or bits of the ended
        attempt are still in the pipeline
      - Not used by the ended attempt. Used by the next start when applied
