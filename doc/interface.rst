@@ -194,8 +194,11 @@ reset of the register file itself.
 While ``preset_ni`` alone is asserted the datapath keeps running on its
 programmed configuration and the register file keeps its contents. An access
 in flight when ``preset_ni`` asserts is abandoned. The APB side holds
-PREADY low while ``preset_ni`` is asserted, and the core-in-reset flag is not
-changed by it. Whether a write in flight at
+PREADY low while ``preset_ni`` is asserted. The captured core-in-reset flag
+is not changed by it, but ``preset_ni`` clears the synchronized flag, so
+with ``rst_ni`` still low it is seen again by the second ``pclk_i`` edge
+after the APB side leaves reset, and an access waiting then completes with
+PSLVERR and no effect. Whether a write in flight at
 that moment took effect is free, and a write is applied wholly or not at all.
 
 An access in the first ``pclk_i`` cycle after either reset ends completes
@@ -323,7 +326,7 @@ The fields of ``servo_tdata_o`` are given in the following table.
      - 0 clock-mark phase, 1 burst amplitude
    * - 19
      - DROPPED
-     - One or more results were dropped since the previous delivered result
+     - Set on the first result queued after one or more drops
    * - 23:20
      -
      - Zero
@@ -333,7 +336,8 @@ The fields of ``servo_tdata_o`` are given in the following table.
        first wedge after reset being 0
 
 Results are delivered in the order of the last sample of their windows. A
-4-entry result FIFO sits in front of the port. A result that finds the FIFO
+4-entry result FIFO sits in front of the port. Its four entries include the
+result presented on the port. A result that finds the FIFO
 full is dropped, the next delivered result carries DROPPED, and the drop is
 counted (section `Registers`_). While ``rst_ni`` is asserted the FIFO is
 empty and TVALID is low.
@@ -541,7 +545,7 @@ detectors`_) the error is ``e_j = z_j - U·c_j``, and for the word in slot
 
 where ``y`` is the interpolator output in bit-index order (the same history
 as the filter) and ``sgn(0) = 0``. Taps ``EQ_CTRL.MAIN`` and ``MAIN + 1``
-are held, so that the equalizer keeps its gain and its delay and only the
+are held (of these, only indices 0 to 9 name taps), so that the equalizer keeps its gain and its delay and only the
 timing loop sets the sampling phase. The update of slot *t* is applied at
 edge *t* + 9 and used by the filter from the word in slot *t* + 6 onward.
 When a write of EQ_TAPi is applied at the same edge as an update, the write
@@ -878,7 +882,8 @@ Loss of lock
 
 In Track the sum of ``|z_j - U·c_j|`` over consecutive groups of LOCK_WORDS
 active words is compared with LOCK_THRESH. A LOCK_WORDS of 0 turns the
-monitor off. The first group above it declares loss of lock at the first
+monitor off. Groups start afresh at each entry to Track, also after a
+resume. The first group above it declares loss of lock at the first
 bit of the word in slot ``t + 9``, where *t* is the slot of the group's last
 word, which is where the sums of that word are complete. A packet whose
 data bits are not all before that index ends BAD with cause LOSS_OF_LOCK,
@@ -911,7 +916,10 @@ data bits follow the second mark and continue the same packet. The resync
 preamble must be at least 128 bits long, so that its load lands before the
 second mark in every zone. A SPLIT_BITS of SECTOR_BITS or more means no
 split. An attempt that ends without a wedge after the first part gives a bad
-packet with the cause of that end.
+packet with the cause of that end. Its TLAST, BAD and CAUSE come on the beat
+of data bit ``SPLIT_BITS - 1`` or on one more beat with TKEEP 0x00, and
+which of the two is free. In preset mode a resume loads nothing, and the NCO
+keeps its step and phase through the wedge.
 
 The bits of each part are delivered within the latency bound, so the
 packet's beats do not wait for the wedge. The beat that holds data bit
@@ -936,14 +944,15 @@ Wedge samples
 
 A wedge starts at word ``w_r``, the first word whose sideband has the servo
 gate high after a word with it low, and lasts while the sideband keeps the
-servo gate high. The estimator takes the DC-free samples ``xd`` of the front
+servo gate high. A servo gate high on word 0 starts a wedge. The estimator takes the DC-free samples ``xd`` of the front
 end (section `Sample front end`_) at the full sample rate, without
 interpolation and without the delay line. Sample *s* of the wedge is lane
 ``s mod 8`` of word ``w_r + s div 8``. With ``SV_CTRL.EN`` = 0 no window runs
 and no result is queued.
 
 The window registers are latched at edge ``w_r + 1``, so a write during a
-wedge applies to the next wedge. Each window has a START sample and a
+wedge applies to the next wedge. EN is latched with the windows, and a
+window that ends while EN is clear gives no result. Each window has a START sample and a
 length, and a window of length zero is off. Four clock-mark windows
 (SV_MARK0 to SV_MARK3) take 1 to 16 samples, and a larger length acts as 16.
 Four burst windows A to D (SV_BURST0 to SV_BURST3) take 1 to 1024 samples.
@@ -1023,7 +1032,7 @@ An attempt starts on word *w* when all of the following hold:
 
 * the sideband of word *w* has the read gate high and the servo gate low,
 * the read gate has been seen low since the previous attempt started (or
-  since reset),
+  since reset, which counts as a low read gate),
 * *w* is at least eight words after the previous start or resume word,
 * neither CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS nor any field
   of the selected zone changed at the capture edge of word *w*, *w* - 1 or
@@ -1063,11 +1072,14 @@ seven entries are free, room for every event one attempt can push, or four
 entries for an attempt that cannot split (``SPLIT_BITS`` zero or at least
 ``SECTOR_BITS``). With starts eight words apart and the framer taking
 events as they come, attempts that cannot split always find room after
-each other. In
-preset mode the found index of an attempt is its start index ``B``, and that
-of a resume is ``B'``. A preset-mode start leaves ``B`` and ``F`` of the
-loop unchanged, and loads ``A`` as section `Starts and the held frequency`_
-states.
+each other. An attempt that can split is never held for room when its start
+word comes at least 128 words after the end word of the attempt before the
+previous one. In preset mode the found index of an attempt is its start
+index ``B``, and that of a resume is ``B'``. A preset-mode start sets ``B``,
+``F`` and ``A`` as section `Starts and the held frequency`_ states, and the
+NCO keeps its loaded step whatever ``B`` and ``F`` are. A preset-mode
+attempt stays in Preset, also after a resume, so none of its words is
+active.
 
 An attempt lasts at most 2^19 words. If it has not ended by then, it ends
 on word *w* + 2^19, *w* being its start word, as if the read gate had fallen
@@ -1202,14 +1214,16 @@ the buffer has room. While it waits, no beat of a later packet is accepted.
 Each later attempt that reaches the buffer meanwhile is counted in a
 saturating 8-bit counter, and when room appears the held end goes first,
 followed by one beat for each counted attempt (TKEEP 0x00, SOP, TLAST, BAD,
-cause OVERFLOW). Packet order is therefore kept, and every attempt yields one
-packet, up to 255 waiting attempts.
+cause OVERFLOW). An attempt that reaches the buffer before the last counted
+beat has entered it is counted too. Packet order is therefore kept, and
+every attempt yields one packet, up to 255 waiting attempts.
 
 Latency
 -------
 
 With TREADY high, every data bit appears on the data stream within 64 words
-of the word that holds its sampling instant, in every zone and in both parts
+of the word that holds its sampling instant, counted from the capture edge
+of that word to the edge at which its beat is transferred, in every zone and in both parts
 of a split sector, when the zone table holds its reset values. The sampling
 instant of bit *j* produced by word *w* is ``p_k`` of that word. A larger
 DELAY adds its words to the latency, and so does a sector read with the
@@ -1485,6 +1499,8 @@ unmapped.
      - SV_TEMPLATEn
      - RW
      - [7:0] ``TI[n]``, [23:16] ``TQ[n]`` (n = 0 to 15), S7.0 (shadow bank)
+
+The fields of one read of STATUS or VGA_DC need not come from the same edge.
 
 The reset values are listed in the following table. Fields not listed reset
 to zero.

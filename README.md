@@ -80,7 +80,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.037 % (zone 0), 0.026 bit and 0.037 % (zone 7), 0.022 bit and 0.032 % (zone 15) | `make accept-acq` |
 | Acquisition at 20 dB, 1,000 attempts a point | reported | 266 failed (zone 0, 18 with no load), 101 (zone 7), 39 (zone 15); 0.050, 0.045 and 0.032 bit, 0.075, 0.071 and 0.057 % rms | `make accept-acq` |
 | Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.57, 1.73, 1.59 % (zones 0, 7, 15); 20 dB: 2.66 % (zone 7), 2.52 % (zone 15), zone 0 slips | `make test` (`track_jitter`) |
-| BER against the floating-point receiver, 20 dB, preset phase, adaptation on | 1.3 times or less | 0.75 (zone 0), 0.85 (zone 7), 1.20 (zone 15); 18, 1 and 1 of 489 sectors lost to the sync mark, reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
+| BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.75 (zone 0), 0.85 (zone 7), 1.20 (zone 15); 18, 1 and 1 of 489 sectors lost to the sync mark, reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
 | BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 9.2 (zone 0), 24.6 (zone 7), 91.7 (zone 15); jitter 0.21, 0.11 and 0.096 bit rms; 53, 13 and 2 of 489 sectors failed | `make accept-ber` |
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
@@ -116,7 +116,7 @@ The open items are the following.
 | 20 dB operation | With the closed loops at 20 dB the BER is 9 to 92 times the floating-point receiver's and the jitter 0.1 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
 | Design review rows 25, 27, 29 and 31 | A start held past the 12-word delay test keeps the old delay (25), a zone write during a sector can let the old zone's good packet set FREQ_VALID again (27), the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29), and with AGC off the VGA code follows a zone write inside a sector (31). None is fixed, and none has its test yet (`doc/design_review.rst`) |
-| Event-queue room of split attempts | The model assumes room for a split attempt, because the specification does not say at which word the framer frees a queue entry. A quick run of split attempts can be held by the block and not by the model |
+| Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
