@@ -697,7 +697,8 @@ against another noise record is about its square root.
      - 1,189
 
 With the preset phase at 20 dB (``make accept-ber BER_ARGS=+preset
-BER_ZONES="0 7 15"``, 2 million bits a zone, seed 1, adaptation on) the
+BER_ZONES="0 7 15"``, 2 million bits a zone, seed 1, designed taps, with
+adaptation inactive because a preset-mode attempt never reaches Track) the
 block's errors against those of the floating-point receiver are given in the
 following table, for the previous and the present table and widths.
 

@@ -366,7 +366,8 @@ Detection quality
 =================
 
 ``tb_top ber_point`` reads sectors of 4096 random bits at PW50/T 2.0 and
-S0-p/Nrms 20 dB with the EPR4 taps of ``eq_epr4_d20.txt`` and adaptation on.
+S0-p/Nrms 20 dB with the EPR4 taps of ``eq_epr4_d20.txt`` and ADAPT_EN set,
+which adapts in Track and so not with ``+preset``.
 Every beat is still compared with the model. The test writes a record under
 the build folder that holds, for every sector, the written NRZ bits, the data
 bits, the bits delivered and the AFE input ahead of the quantizer.
@@ -502,7 +503,7 @@ reference chose, and the table phase is centred as the testbench presets it
    * - Block detector of the specification (block grids at bits 0 and 11)
      - 1397, 1383
      - 1.39, 1.38
-   * - The block, adaptation on
+   * - The block, preset phase, adaptation inactive
      - 1387
      - 1.38
 
