@@ -77,11 +77,13 @@ Front end
 the estimate after the updates through word *w - 2*, so the interpolator
 sees the estimate through word *w* two cycles later, as the specification
 requires. ``xd_word_o`` carries the DC-free copy of word *w* in cycle
-``c_w + 1``. With AGC disabled the VGA code register loads the zone preset
-every cycle. With AGC enabled a 16-bit UQ8.8 integrator takes
-``gain_err_i`` (S7.8, already scaled) on every cycle where
-``gain_err_valid_i`` is high, as ``acc = sat_u16(acc - gain_err)``, and the
-code is its upper byte.
+``c_w + 1``. The VGA code register takes the upper byte of a 16-bit UQ8.8
+integrator. ``vga_load_i`` loads the zone preset into the integrator at
+every start while AGC is disabled, and only at a start that loads the zone
+step while AGC is enabled. With AGC enabled the integrator takes
+``gain_err_i`` (S7.8, already scaled) as ``acc = sat_u16(acc - gain_err)``
+and ``tone_err_i`` as ``acc = sat_u16(acc + tone_err)``, and the tone update
+wins when both are valid. With AGC disabled it holds between loads.
 
 NCO
 ---
@@ -111,7 +113,9 @@ counter of words since the last start or resume enforces the eight-word
 spacing, and a three-stage record of zone-field changes holds a start for
 the word of a change and the two words after it. The zone fields, CTRL.ZONE,
 PHASE_PRESET, SECTOR_BITS and SPLIT_BITS are compared with their values of
-the previous cycle, from the register file's flops. The split test that
+the previous cycle, from the register file's flops. The register file forms
+the selected zone's fields from the written values, so a write of CTRL.ZONE
+changes the index and the fields on the same edge and counts as one change. The split test that
 chooses between the four-entry and the seven-entry queue reservation reads
 the registered sector fields, which the hold makes exact, so that its
 magnitude compare stays off the start path. The equality compare itself
@@ -122,6 +126,12 @@ A start needs fewer than eight entries, so the framer's eight records
 always have room. A 20-bit counter of words since the start cuts an
 attempt that is still open after 2^19 words, and the cut travels in the
 word tag so that the slot part ends the attempt on the same word.
+
+The frequency-valid flag relies on packets completing one per attempt in
+start order. The search part counts the attempts whose packets have not
+yet completed, and a change of CTRL.ZONE marks all of them as stale. The
+packet of a stale attempt never sets the flag, so the flag is set only by
+a good packet of an attempt started after the last change.
 
 The slot part takes a start's settings from the search part when the start
 reaches its slot. Starts are at least eight words apart and the delay line

@@ -339,10 +339,10 @@ following table.
        bits into the preamble the mark lies at ``B + 71``, below SYNC_WIN.LO
        of 96, and the sector ends SYNC_MISS, as in row 20.
      - High
-     - A packet sets the flag only when no change of CTRL.ZONE has been
-       applied since its attempt started.
-     - Open, not fixed in this release (a known issue).
-       ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
+     - Fixed in the specification (section Starts and the held frequency)
+       and the design. A packet sets the flag only when no change of
+       CTRL.ZONE has been applied since its attempt started.
+     - No test yet. ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
        during a good zone-0 sector and after its gate fall and checks that
        a zone-15 sector 100 words later loads the zone step and is read.
    * - 28
@@ -395,10 +395,10 @@ following table.
        Samples above 16 LSB then clip at the ADC, and the phase-detector gain
        and with it the loop gain of the sector double.
      - Medium
-     - While AGC is disabled and an attempt is open, the code follows the
-       VGA field of the zone latched at its start, and it follows CTRL.ZONE
-       only between attempts.
-     - Open, not fixed in this release (a known issue).
-       ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
+     - Fixed in the specification (sections VGA code and AFE, Gain loop) and
+       the design. The code is always the upper byte of the gain integrator,
+       and while AGC is disabled every start loads it from its zone's VGA
+       field and it holds between starts.
+     - No test yet. ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
        data of a sector with AGC off and different VGA presets and checks
        ``vga_code_o`` and the sector.

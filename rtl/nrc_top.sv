@@ -124,17 +124,10 @@ module nrc_top
   xd_word_t                  xd_word;
   logic signed [DcWidth-1:0] dc;
   logic                      vga_load;
-  logic                      gain_err_valid;
-  logic signed [       15:0] gain_err;
   logic                      loop_gain_valid;
   logic signed [       15:0] loop_gain_err;
   logic                      tone_gain_valid;
   logic signed [       15:0] tone_gain_err;
-
-  // The tone update of a search in front can meet the decision-directed
-  // update of a word still behind the delay line. The tone update wins.
-  assign gain_err_valid = loop_gain_valid || tone_gain_valid;
-  assign gain_err       = tone_gain_valid ? tone_gain_err : loop_gain_err;
 
   nrc_frontend u_frontend (
       .clk_i           (clk_i),
@@ -147,8 +140,10 @@ module nrc_top
       .agc_en_i        (cfg.agc_en),
       .vga_preset_i    (cfg.zone_vga),
       .vga_load_i      (vga_load),
-      .gain_err_valid_i(gain_err_valid),
-      .gain_err_i      (gain_err),
+      .gain_err_valid_i(loop_gain_valid),
+      .gain_err_i      (loop_gain_err),
+      .tone_err_valid_i(tone_gain_valid),
+      .tone_err_i      (tone_gain_err),
       .word_o          (adc_word),
       .xd_word_o       (xd_word),
       .dc_o            (dc),

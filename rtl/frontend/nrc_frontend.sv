@@ -22,9 +22,11 @@ module nrc_frontend
     input  logic                             agc_en_i,
     input  logic        [      VgaWidth-1:0] vga_preset_i,
     input  logic                             vga_load_i,
-    // gain error
+    // decision-directed and tone gain updates
     input  logic                             gain_err_valid_i,
     input  logic signed [  GainErrWidth-1:0] gain_err_i,
+    input  logic                             tone_err_valid_i,
+    input  logic signed [  GainErrWidth-1:0] tone_err_i,
     // samples and estimates
     output adc_word_t                        word_o,
     output xd_word_t                         xd_word_o,
@@ -150,20 +152,26 @@ module nrc_frontend
   // ===========================================================================
   logic        [GainAccWidth-1:0] gain_acc_d;
   logic        [GainAccWidth-1:0] gain_acc_q;
+  logic                           gain_update;
+  logic signed [GainAccWidth+1:0] gain_step;
   logic signed [GainAccWidth+1:0] gain_next;
-  logic        [    VgaWidth-1:0] vga_code_d;
   logic        [    VgaWidth-1:0] vga_code_q;
 
-  assign gain_next = $signed({2'b00, gain_acc_q}) - (GainAccWidth + 2)'(gain_err_i);
+  // The decision-directed update is subtracted and the tone update added.
+  // The tone update of a search in front can meet the decision-directed
+  // update of a word still behind the delay line. The tone update wins, and
+  // a load wins over both. Updates still in flight when AGC is switched off
+  // are dropped, so the integrator holds between loads.
+  assign gain_update = agc_en_i && (tone_err_valid_i || gain_err_valid_i);
+  assign gain_step   = tone_err_valid_i ? (GainAccWidth + 2)'(tone_err_i) :
+                                          -(GainAccWidth + 2)'(gain_err_i);
+  assign gain_next = $signed({2'b00, gain_acc_q}) + gain_step;
 
-  // While AGC is off the integrator follows the zone preset, so the loop
-  // starts from the zone gain when it is switched on. A load wins over an
-  // error of the previous attempt arriving in the same cycle.
   always_comb begin
     gain_acc_d = gain_acc_q;
-    if (!agc_en_i || vga_load_i) begin
+    if (vga_load_i) begin
       gain_acc_d = {vga_preset_i, GainFrac'(0)};
-    end else if (gain_err_valid_i) begin
+    end else if (gain_update) begin
       if (gain_next < 0) begin
         gain_acc_d = '0;
       end else if (gain_next[GainAccWidth]) begin
@@ -174,15 +182,13 @@ module nrc_frontend
     end
   end
 
-  assign vga_code_d = agc_en_i ? gain_acc_q[GainAccWidth-1-:VgaWidth] : vga_preset_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_acc_q <= {VgaReset, GainFrac'(0)};
       vga_code_q <= VgaReset;
     end else begin
       gain_acc_q <= gain_acc_d;
-      vga_code_q <= vga_code_d;
+      vga_code_q <= gain_acc_q[GainAccWidth-1-:VgaWidth];
     end
   end
 
@@ -191,15 +197,12 @@ module nrc_frontend
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  logic gain_idle;
-
-  assign gain_idle = agc_en_i && !vga_load_i && !gain_err_valid_i;
-
   `NRC_ASSERT_INIT(EightLanes_A, Lanes == 8)
   `NRC_ASSERT(DcHeldWithoutUpdate_A, !update_q |=> $stable(dc_q))
   `NRC_ASSERT(DcUpdateOnlyInRead_A, update_q |-> $past(in_read))
-  `NRC_ASSERT(VgaFollowsPreset_A, !agc_en_i |=> vga_code_q == $past(vga_preset_i))
+  `NRC_ASSERT(VgaFromAcc_A, 1'b1 |=> vga_code_q == $past(gain_acc_q[GainAccWidth-1-:VgaWidth]))
   `NRC_ASSERT(LoadTakesPreset_A, vga_load_i |=> gain_acc_q == {$past(vga_preset_i), GainFrac'(0)})
-  `NRC_ASSERT(AccHeldWithoutError_A, gain_idle |=> $stable(gain_acc_q))
+  `NRC_ASSERT(AccHeldWithoutUpdate_A, !vga_load_i && !gain_update |=> $stable(gain_acc_q))
+  `NRC_ASSERT(AccHeldWithAgcOff_A, !agc_en_i && !vga_load_i |=> $stable(gain_acc_q))
 
 endmodule

@@ -477,8 +477,7 @@ module nrc_regfile
   // Configuration registers
   // ===========================================================================
   always_comb begin
-    // Selected zone, one cycle behind CTRL.ZONE and the zone table
-    cfg_d              = cfg_with_zone(cfg_q, zone_q[cfg_q.zone]);
+    cfg_d              = cfg_q;
     cfg_d.eq_tap_write = '0;
     zone_d             = zone_q;
 
@@ -537,6 +536,11 @@ module nrc_regfile
         endcase
       end
     end
+
+    // The selected zone is formed from the written values, so that a write
+    // of CTRL.ZONE or of a zone field reaches every field on one edge. A
+    // skew between the index and the fields reads as two changes.
+    cfg_d = cfg_with_zone(cfg_d, zone_d[cfg_d.zone]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -662,8 +666,8 @@ module nrc_regfile
   // ===========================================================================
   `NRC_ASSERT(BadWithDone_A, status_i.packet_bad |-> status_i.packet_done)
   `NRC_ASSERT(AcqStateLegal_A, status_i.acq_state != AcqRsvd)
-  `NRC_ASSERT(ZoneSelected_A, !write_en && $stable(cfg_q.zone) && $stable(zone_q)
-                              && (cfg_q.eq_tap_write == '0) |-> cfg_q == cfg_d)
+  `NRC_ASSERT(ZoneSelected_A, !write_en && (cfg_q.eq_tap_write == '0) |-> cfg_q == cfg_d)
+  `NRC_ASSERT(ZoneFieldsCurrent_A, cfg_q == cfg_with_zone(cfg_q, zone_q[cfg_q.zone]))
   `NRC_ASSERT(TapWriteOnePulse_A, $onehot0(cfg_q.eq_tap_write))
   `NRC_ASSERT(TapWriteFromAccess_A, cfg_q.eq_tap_write != '0 |-> $past(write_en && tap_hit))
   `NRC_ASSERT(OneBlockHit_A, $onehot0({tap_hit, servo_hit, zone_hit, cause_hit}))

@@ -184,22 +184,51 @@ module nrc_acq_front
   // ===========================================================================
   // Frequency-valid flag
   // ===========================================================================
-  logic [ZoneWidth-1:0] zone_q;
-  logic                 freq_valid_q;
+  // Packets complete one per attempt and in attempt order. A zone change
+  // marks every attempt still waiting for its packet as stale, and the packet
+  // of a stale attempt leaves the flag clear even when it is good. The count
+  // takes the start from start_o, since start is declared further down.
+  localparam int unsigned PendingWidth = $clog2(FlightLimit + 2);
+
+  logic [   ZoneWidth-1:0] zone_q;
+  logic                    zone_switch;
+  logic [PendingWidth-1:0] pending_q;
+  logic [PendingWidth-1:0] pending_left;
+  logic [PendingWidth-1:0] stale_q;
+  logic                    freq_valid_q;
+
+  assign zone_switch  = (cfg_i.zone != zone_q);
+  assign pending_left = pending_q - PendingWidth'(packet_done_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zone_q       <= '0;
+      pending_q    <= '0;
+      stale_q      <= '0;
       freq_valid_q <= 1'b0;
     end else begin
-      zone_q <= cfg_i.zone;
-      if (cfg_i.zone != zone_q) begin
+      zone_q    <= cfg_i.zone;
+      pending_q <= pending_left + PendingWidth'(start_o);
+
+      if (zone_switch) begin
+        stale_q <= pending_left;
+      end else if (packet_done_i && (stale_q != '0)) begin
+        stale_q <= stale_q - 1'b1;
+      end
+
+      if (zone_switch || (packet_done_i && packet_bad_i)) begin
         freq_valid_q <= 1'b0;
-      end else if (packet_done_i) begin
-        freq_valid_q <= !packet_bad_i;
+      end else if (packet_done_i && (stale_q == '0)) begin
+        freq_valid_q <= 1'b1;
       end
     end
   end
+
+  `NRC_ASSERT(PendingInRange_A, pending_q <= PendingWidth'(FlightLimit))
+  `NRC_ASSERT(PacketOfPendingAttempt_A, packet_done_i |-> (pending_q != '0))
+  `NRC_ASSERT(StaleWithinPending_A, stale_q <= pending_q)
+  `NRC_ASSERT(NoStartOnZoneSwitch_A, !(start_o && zone_switch))
+  `NRC_ASSERT(ValidWithoutStale_A, freq_valid_q |-> (stale_q == '0))
 
   assign freq_valid_o = freq_valid_q;
 
@@ -563,7 +592,7 @@ module nrc_acq_front
   assign start_o = start;
   assign start_split_o = start_split;
   assign attempt_o = older_valid_q ? older_q : newer_valid_q ? attempt_q_settings : attempt_live;
-  assign vga_load_o = start && fresh;
+  assign vga_load_o = start && (fresh || !cfg_i.agc_en);
 
   always_comb begin
     tag_o         = '0;
@@ -778,8 +807,6 @@ module nrc_acq_front
   assign tone_mant = {1'b0, cfg_i.tone_gain.mant};
   assign tone_term = tone_product_q >>> cfg_i.tone_gain.exp;
 
-  // sat_16 of the term, compared before the negation so that the two are not
-  // on one path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tone_1_q       <= 1'b0;
@@ -790,12 +817,12 @@ module nrc_acq_front
       tone_1_q       <= tone_window;
       tone_2_q       <= tone_1_q;
       tone_product_q <= ToneProductWidth'(tone_diff) * ToneProductWidth'(tone_mant);
-      if (tone_term < -ToneErrMax) begin
+      if (tone_term > ToneErrMax) begin
         tone_err_q <= ToneErrWidth'(ToneErrMax);
-      end else if (tone_term > -ToneErrMin) begin
+      end else if (tone_term < ToneErrMin) begin
         tone_err_q <= ToneErrWidth'(ToneErrMin);
       end else begin
-        tone_err_q <= -ToneErrWidth'(tone_term);
+        tone_err_q <= ToneErrWidth'(tone_term);
       end
     end
   end

@@ -19,6 +19,8 @@ module nrc_servo_gate_miter
     input logic                             vga_load_i,
     input logic                             gain_err_valid_i,
     input logic signed [              15:0] gain_err_i,
+    input logic                             tone_err_valid_i,
+    input logic signed [              15:0] tone_err_i,
     // estimator inputs other than the sideband
     input xd_word_t                         xd_i,
     input cfg_t                             cfg_i,
@@ -48,6 +50,8 @@ module nrc_servo_gate_miter
       .vga_load_i      (vga_load_i),
       .gain_err_valid_i(gain_err_valid_i),
       .gain_err_i      (gain_err_i),
+      .tone_err_valid_i(tone_err_valid_i),
+      .tone_err_i      (tone_err_i),
       .word_o          (word),
       .xd_word_o       (unused_xd_word),
       .dc_o            (unused_dc),

@@ -115,7 +115,7 @@ The open items are the following.
 | Use case one acceptance | `make accept-uc1` fails 1 of 1,000 sectors on seed 1: a zone-1 sector at -0.38 % whose load left -0.117 % of frequency error slips at data bit 932 and its mark is taken one bit late. The loop pulls in about 0.13 to 0.17 % at 26 dB, and this load with the phase error of its extrapolation exceeds it |
 | 20 dB operation | With the closed loops at 20 dB the BER is 9 to 92 times the floating-point receiver's and the jitter 0.1 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
-| Design review rows 25, 27, 29 and 31 | A start held past the 12-word delay test keeps the old delay (25), a zone write during a sector can let the old zone's good packet set FREQ_VALID again (27), the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29), and with AGC off the VGA code follows a zone write inside a sector (31). None is fixed, and none has its test yet (`doc/design_review.rst`) |
+| Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`). Rows 27 and 31 are fixed but have no test yet |
 | Event-queue room of split attempts | The model assumes room for a split attempt, because the specification does not say at which word the framer frees a queue entry. A quick run of split attempts can be held by the block and not by the model |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
