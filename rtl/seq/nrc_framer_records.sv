@@ -190,7 +190,10 @@ module nrc_framer_records
   logic set_found;
   logic park_found;
 
-  assign set_found  = to_record && (event_i.kind == EvFound) && !parked_newest;
+  // A found index after a resume that was not applied belongs to no part, so
+  // it is dropped rather than written over the first part of a judged record
+  assign set_found  = to_record && (event_i.kind == EvFound) && !parked_newest &&
+                      !bound_suspend[newest_slot];
   assign park_found = to_record && (event_i.kind == EvFound) && parked_newest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,7 +261,7 @@ module nrc_framer_records
                    ((event_i.kind == EvEnd) || (event_i.kind == EvSuspend));
   assign first_bound = set_suspend || (set_end && !bound_suspend[newest_slot]);
   assign set_lock = to_record && (event_i.kind == EvLock) && !(|lock_newest);
-  assign replay_found = replay && park_found_q;
+  assign replay_found = replay && park_found_q && apply_resume;
 
   // Span F - B against the earliest and the latest data start of the window
   assign span = event_index - rec_q[newest_slot].start;
