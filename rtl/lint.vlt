@@ -9,9 +9,6 @@
 lint_off -rule SYNCASYNCNET -file "*rtl/common/nrc_reset_sync.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/nrc_top.sv" -match "*preset_ni*"
 
-// The servo stream is held idle until the servo estimator is built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/nrc_top.sv" -match "*servo_tready_i*"
-
 // The interpolator takes each bit's sideband from the NCO word, so the
 // sideband that arrives with the sample word is not needed.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/interp/nrc_interp.sv" -match "*word_i*"
