@@ -5,13 +5,16 @@
 """Runs every line of a test list against prebuilt Verilator benches.
 
 A list line is "<bench> <test> <seed> [plusargs...]". A test passes only when
-its binary exits with status 0 and prints "TEST PASSED <test>". Tests named in
-the known-issues file are run and reported, but do not fail the run.
+its binary exits with status 0 and prints "TEST PASSED <test>". A known-issues
+line names a bench, test and seed and the text its failing run prints. Such a
+failure is reported but does not fail the run when its output contains that
+text. Any other failure of the test fails the run.
 """
 
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 
@@ -27,14 +30,25 @@ def read_list(path):
     return entries
 
 
+KNOWN = re.compile(r'^(\S+)\s+(\S+)\s+(\S+)\s+"([^"]+)"\s*:\s*(\S.*)$')
+
+
 def read_known(path):
     known = {}
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    key, _, reason = line.partition(":")
-                    known[tuple(key.split()[:3])] = reason.strip()
+    if not path or not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = KNOWN.match(line)
+            if not match:
+                raise ValueError(f'{path}:{number}: expected \'bench test seed "text" : reason\'')
+            key = match.group(1, 2, 3)
+            if key in known:
+                raise ValueError(f"{path}:{number}: {' '.join(key)} listed twice")
+            known[key] = (match.group(4), match.group(5))
     return known
 
 
@@ -42,7 +56,7 @@ def run_one(build, bench, test, seed, extra, timeout, log_dir, coverage_dir):
     binary = os.path.join(build, bench, "V" + bench)
     log_path = os.path.join(log_dir, f"{bench}.{test}.{seed}.log")
     if not os.path.exists(binary):
-        return False, log_path, "bench not built"
+        return False, log_path, "bench not built", ""
     command = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"] + extra
     coverage_path = ""
     if coverage_dir:
@@ -51,10 +65,10 @@ def run_one(build, bench, test, seed, extra, timeout, log_dir, coverage_dir):
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, log_path, f"wall-clock timeout after {timeout} s"
+        return False, log_path, f"wall-clock timeout after {timeout} s", ""
+    output = result.stdout + result.stderr
     with open(log_path, "w") as handle:
-        handle.write(result.stdout)
-        handle.write(result.stderr)
+        handle.write(output)
     passed = result.returncode == 0 and f"TEST PASSED {test}" in result.stdout
     reason = ""
     if not passed:
@@ -63,7 +77,7 @@ def run_one(build, bench, test, seed, extra, timeout, log_dir, coverage_dir):
     elif coverage_path and not os.path.exists(coverage_path):
         passed = False
         reason = "no coverage data written"
-    return passed, log_path, reason
+    return passed, log_path, reason, output
 
 
 def main():
@@ -80,11 +94,16 @@ def main():
     entries = read_list(args.list)
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
-    known = read_known(args.known)
+    try:
+        known = read_known(args.known)
+    except (OSError, ValueError) as error:
+        print(f"known issues: {error}")
+        return 1
     log_dir = os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
     passed = failed = known_failed = 0
+    known_passed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
             pool.submit(
@@ -94,14 +113,22 @@ def main():
         }
         for future in concurrent.futures.as_completed(futures):
             key = futures[future]
-            ok, log_path, reason = future.result()
+            ok, log_path, reason, output = future.result()
             name = " ".join(key)
-            if ok:
+            if ok and key in known:
+                passed += 1
+                known_passed.append(name)
+                print(f"PASS  {name}  (listed as a known issue)")
+            elif ok:
                 passed += 1
                 print(f"PASS  {name}")
-            elif key in known:
+            elif key in known and known[key][0] in output:
                 known_failed += 1
-                print(f"KNOWN {name}  ({known[key]})  {reason}  [{log_path}]")
+                print(f"KNOWN {name}  ({known[key][1]})  {reason}  [{log_path}]")
+            elif key in known:
+                failed += 1
+                expected = known[key][0]
+                print(f'FAIL  {name}  {reason}, not the known failure "{expected}"  [{log_path}]')
             else:
                 failed += 1
                 print(f"FAIL  {name}  {reason}  [{log_path}]")
@@ -111,6 +138,9 @@ def main():
         return 1
     if known_failed:
         print(f"known issues: {known_failed} listed tests failed as expected")
+    if known_passed:
+        listed = ", ".join(sorted(known_passed))
+        print(f"known issues: {len(known_passed)} listed tests passed ({listed})")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
