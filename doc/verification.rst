@@ -575,11 +575,13 @@ Coverage
 once with Verilator line and user coverage, runs every line of
 ``dv/tests/tests.txt`` once on that build with one coverage file a test,
 merges the files with ``verilator_coverage`` and prints the figures of every
-RTL folder. A test passes or fails exactly as in ``make test``, and a
-failure of a test listed in ``dv/tests/known_issues.txt`` is reported but
-does not fail the run. ``make test`` builds the benches without coverage and
-is kept for local use. Testbench and model code carry no coverage points
-(``dv/tb/coverage.vlt``), and the report counts only files under ``rtl/``.
+RTL folder. A test passes or fails exactly as in ``make test``. A failure
+of a test listed in ``dv/tests/known_issues.txt`` is reported but does not
+fail the run when the test's output contains the failure text given in its
+line, and a listed test that passes is named in the summary. ``make test``
+builds the benches without coverage and is kept for local use. Testbench
+and model code carry no coverage points (``dv/tb/coverage.vlt``), and the
+report counts only files under ``rtl/``.
 Branches are the ``if`` arms that Verilator's line coverage marks. A line is
 hit when every block that holds it was reached in at least one instance.
 Verilator places points on statements in procedural blocks and functions,
@@ -593,9 +595,11 @@ a cover point in the RTL is neither hit nor waived, when a test fails that is
 not a known issue, or when no coverage file is written or one cannot be
 read. ``make ci`` goes on to the formal and mutant stages after a failed
 coverage stage and fails at the end. Waivers are kept in ``dv/tests/coverage_waivers.txt``
-as a file, a line range, an optional arm and a reason. They cover functions
-that are evaluated only at elaboration, the failure return of an elaboration
-check, and an illegal state code.
+as a file, a function, cover point or marker comment pair in that file, an
+optional arm and a reason. The report resolves each waiver to lines of the
+RTL and fails when one cannot be found or covers no point. They cover
+functions that are evaluated only at elaboration, the failure return of an
+elaboration check, an illegal state code and one cover point.
 
 A whole ``.ci/run`` on a fresh clone with an empty ``HOME`` and ``JOBS=3``
 took 36.0 minutes on the shared development machine, of which lint and

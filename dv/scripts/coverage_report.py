@@ -9,7 +9,9 @@ import re
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-WAIVER = re.compile(r"^(rtl/\S+)\s+(\d+)(?:-(\d+))?(?:\s+([a-z_]+))?\s*:\s*(\S.*)$")
+WAIVER = re.compile(
+    r"^(rtl/\S+)\s+(function|cover|marker)\s+([\w,]+)(?:\s+([a-z_]+))?\s*:\s*(\S.*)$"
+)
 
 
 def unit_of(path):
@@ -54,7 +56,39 @@ def read_points(path):
     return points, spans
 
 
+def scope_lines(source, kind, name):
+    # Lines of one named scope in the RTL file, or a reason why it is not there
+    try:
+        with open(source) as handle:
+            text = handle.read().splitlines()
+    except OSError as error:
+        return None, str(error)
+    if kind == "function":
+        opening = re.compile(rf"^\s*function\b.*\b{name}\s*\(")
+        closing = re.compile(r"^\s*endfunction\b")
+    elif kind == "cover":
+        opening = re.compile(rf"(`NRC_COVER\(\s*{name}\b|\b{name}\s*:\s*cover\b)")
+        closing = None
+    else:
+        opening = re.compile(rf"^\s*//\s*waiver\s+{name}\s+begin\s*$")
+        closing = re.compile(rf"^\s*//\s*waiver\s+{name}\s+end\s*$")
+    starts = [n for n, line in enumerate(text, 1) if opening.search(line)]
+    if len(starts) != 1:
+        return None, f"{kind} {name} found {len(starts)} times in {source}"
+    first = starts[0]
+    if closing is None:
+        return range(first, first + 1), ""
+    ends = [n for n, line in enumerate(text[first:], first + 1) if closing.search(line)]
+    if not ends:
+        return None, f"{kind} {name} has no end in {source}"
+    if kind == "marker":
+        return range(first + 1, ends[0]), ""
+    return range(first, ends[0] + 1), ""
+
+
 def read_waivers(path):
+    # Each waiver names functions, cover points or marker pairs, resolved here
+    # to line ranges so that edits above them do not move the waived lines
     waivers = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -63,9 +97,15 @@ def read_waivers(path):
                 continue
             match = WAIVER.match(line)
             if not match:
-                raise ValueError(f"{path}:{number}: expected 'rtl/file lines [arm] : reason'")
-            first = int(match.group(2))
-            waivers.append((match.group(1), first, int(match.group(3) or first), match.group(4)))
+                expected = "rtl/file function|cover|marker names [arm] : reason"
+                raise ValueError(f"{path}:{number}: expected '{expected}'")
+            source, kind, names, arm, _ = match.groups()
+            for name in names.split(","):
+                lines, problem = scope_lines(source, kind, name)
+                if lines is None:
+                    raise ValueError(f"{path}:{number}: unresolved waiver, {problem}")
+                label = f"{source} {kind} {name}"
+                waivers.append((source, lines.start, lines.stop - 1, arm, label))
     return waivers
 
 
@@ -108,6 +148,15 @@ def main():
     if not points:
         print(f"coverage: FAIL, no RTL points in {args.data}")
         return 1
+
+    # A waiver that covers no point of the data is out of date
+    stale = []
+    for waiver in waivers:
+        count = sum(waived([waiver], key) for key in points)
+        arm = f" {waiver[3]}" if waiver[3] else ""
+        print(f"waiver {waiver[4]}{arm}: lines {waiver[1]}-{waiver[2]}, {count} points")
+        if count == 0:
+            stale.append(f"{waiver[4]}{arm}")
 
     # Lines: a source line is hit when every block that holds it was reached
     line_hit = {}
@@ -180,8 +229,10 @@ def main():
             print(f"  {line}")
     for label in missed_cover:
         print(f"cover point never hit: {label}")
+    for label in stale:
+        print(f"waiver covers no point: {label}")
 
-    failed = line_percent < args.min or branch_percent < args.min or missed_cover
+    failed = line_percent < args.min or branch_percent < args.min or missed_cover or stale
     verdict = "FAIL" if failed else "PASS"
     print(
         f"coverage: {verdict}, lines {line_percent:.1f} %, branches {branch_percent:.1f} %,"

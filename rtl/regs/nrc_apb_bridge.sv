@@ -184,10 +184,12 @@ module nrc_apb_bridge (
           end
         end
 
+        // waiver illegal_state begin
         default: begin
           req_q   <= 1'b0;
           state_q <= Idle;
         end
+        // waiver illegal_state end
       endcase
     end
   end
