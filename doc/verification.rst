@@ -209,6 +209,13 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Split sector ended in the wedge by a read-gate fall, or by a servo
        gate high until the read gate falls
      - ``tb_top split_edges``
+   * - Wedge between the last window of a start search and its timeout
+       slot, 20 words long over PRE_TIMEOUT 8 to 17 and 1 to 3 words long,
+       with the resume load, Acquire and Track read through STATUS
+     - ``tb_top split_search_timeout`` (zones 1 and 10)
+   * - Preset-mode split sector suspended inside its first part, resumed,
+       and ended by a second wedge, with the assertions on
+     - ``tb_top split_resume_twice``
    * - Sync miss ended by a read-gate fall just after the whole window
      - ``tb_top sync_miss_late_fall``
    * - Held frequency at a load: sectors at +0.4 % and -0.4 % (both orders)

@@ -1037,6 +1037,7 @@ function automatic nrc_test_base create_test(string name);
   nrc_test_overflow_first_packet  overflow_first_packet;
   nrc_test_read_gate_sweep        read_gate_sweep;
   nrc_test_end_alignment_train    end_alignment_train;
+  nrc_test_split_resume_twice     split_resume_twice;
   nrc_test_floor_preset           floor_preset;
   nrc_test_track_jitter           track_jitter;
   case (name)
@@ -1155,6 +1156,10 @@ function automatic nrc_test_base create_test(string name);
     "end_alignment_train": begin
       end_alignment_train = new();
       return end_alignment_train;
+    end
+    "split_resume_twice": begin
+      split_resume_twice = new();
+      return split_resume_twice;
     end
     "floor_preset": begin
       floor_preset = new();

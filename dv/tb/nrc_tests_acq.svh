@@ -858,18 +858,208 @@ class nrc_test_sync_miss_late_fall extends nrc_edge_test;
 endclass
 
 // =============================================================================
+// Wedge between the last window of a search and its timeout slot
+// =============================================================================
+class nrc_test_split_search_timeout extends nrc_acq_test;
+
+  localparam int ResyncPreamble = 160;
+  localparam int HoldWords = 16;
+  localparam int SlotLag = 12;
+
+  int cases;
+  int before_slot;
+
+  // The read gate rises on word R over random data. Search windows start on
+  // word R + 1 and take N/8 words each, so the last one, window T, ends in
+  // w_e = R + T·N/8 and its timeout is due in slot w_e + 12. A servo gate
+  // rising on w_e + after is applied in slot w_e + after + D, which is no
+  // later than the timeout slot while after <= 12 - D.
+  task run_case(int z, int unsigned timeout, int after, longint wedge_words, string what);
+    nrc_sector_plan          plan;
+    nrc_sector_writer        resync;
+    nrc_model_attempt        attempt;
+    nrc_load_t               found        [$];
+    nrc_packet               packet;
+    bit                      first_nrz    [$];
+    logic             [31:0] mag_before;
+    logic             [31:0] phase_before;
+    logic             [31:0] polls        [$];
+    bit                      states_seen  [int];
+    bit                      model_states [int];
+    longint                  first;
+    longint                  last_window;
+    longint                  resume_word;
+    real                     spb;
+    real                     finish;
+    int                      random_bits;
+    int                      window_words;
+
+    env.wait_quiet();
+    pre_timeout = timeout;
+    env.reg_write(nrc_off_pre_timeout(), pre_timeout);
+    select_loop_zone(z);
+    env.reg_read(nrc_off_load_mag(), mag_before);
+    env.reg_read(nrc_off_load_phase(), phase_before);
+
+    // first part without a preamble, wedge, resync preamble
+    resync               = new();
+    resync.preamble_bits = ResyncPreamble;
+    resync.sync_pattern  = sync_pattern;
+    resync.sync_length   = sync_length;
+    resync.pad_bits      = pad_bits;
+    resync.precoder      = postcoder;
+    resync.write_random(sector_bits - split_bits);
+
+    // The resume keeps the zone step of the start, because no load of the
+    // first part measured the frequency, so the offset is kept small.
+    plan             = loop_plan(ExpectAny, random_offset(0.0005), gate_placement());
+    plan.resync      = resync;
+    spb              = plan.samples_per_bit;
+    first            = fresh_medium();
+    plan.gate_rise   = first + lead_words;
+    plan.start_time  = 8.0 * plan.gate_rise - plan.gate_offset * spb;
+    window_words     = zone_setup[z].win32 ? 4 : 2;
+    last_window      = plan.gate_rise + longint'(timeout) * window_words;
+    plan.servo_rise  = last_window + after;
+    plan.servo_fall  = plan.servo_rise + wedge_words;
+    resume_word      = plan.servo_fall;
+
+    // resync preamble from up to four bits before the fall, random bits ahead of it
+    plan.resync_time = 8.0 * plan.servo_fall - 4.0 * nrc_random::uniform() * spb;
+    if (plan.resync_time < 8.0 * plan.servo_rise) plan.resync_time = 8.0 * plan.servo_rise;
+
+    random_bits = int'($floor((plan.resync_time - plan.start_time) / spb));
+    repeat (random_bits) first_nrz.push_back(1'($urandom));
+    env.source.channel.samples_per_bit = spb;
+    env.source.channel.amplitude       = eq_case.amplitude;
+    env.source.channel.place(first_nrz, plan.start_time);
+    env.source.channel.place(resync.nrz, plan.resync_time);
+    finish        = plan.resync_time + (resync.nrz.size() + 2) * spb;
+    plan.gate_end = longint'($ceil(finish / 8.0)) + 1 + HoldWords;
+    medium_free   = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(plan.servo_rise - plan.gate_rise, 1'b1, 1'b1);
+    env.source.add(wedge_words, 1'b1, 1'b1, 1'b1);
+    env.source.add(plan.gate_end - plan.servo_fall, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(plan);
+
+    // the search has timed out, with its slot where the rule puts it
+    wait_for_word(plan.servo_rise - 1);
+    attempt = env.model.acq_attempt;
+    if (attempt == null || !env.model.acq_timed_out)
+      fail_test($sformatf("%s: the model has no timed-out search before the wedge", what));
+    if (env.model.timeout_slot != last_window + SlotLag)
+      fail_test($sformatf(
+                "%s: the model slots the timeout at %0d, expected w_e + 12 = %0d",
+                what,
+                env.model.timeout_slot,
+                last_window + SlotLag
+                ));
+
+    // acquisition state through STATUS while the second part is read
+    wait_for_word(resume_word);
+    while (env.word < plan.gate_end - 2) begin
+      logic [31:0] status;
+      read_status(status);
+      if (env.word < plan.gate_end) polls.push_back(status);
+    end
+    finish_plans();
+
+    // one empty closing beat, because the first part has no mark and the
+    // wedge cuts its sync window short
+    if (attempt.suspend >= attempt.start + window_high + sync_length)
+      fail_test($sformatf("%s: the wedge comes after the whole sync window", what));
+    packet = env.scoreboard.packets[$];
+    expect_empty(plans.size() - 1, packet, CauseServoEarly);
+    if (attempt.resume < 0 || attempt.found[1] < 0)
+      fail_test($sformatf("%s: the model drops the resume or its load", what));
+
+    // exactly one load, the phase-only load of the resume
+    loads_of(plan, found);
+    if (found.size() != 1 || !found[0].resume || !found[0].held || found[0].word < plan.servo_fall)
+      fail_test($sformatf("%s: the model gives %0d loads, not one resume load", what, found.size()
+                ));
+    if (env.model.load_mag() == mag_before || env.model.load_phase() == phase_before)
+      fail_test($sformatf("%s: the resume load leaves LOAD_MAG or LOAD_PHASE as it was", what));
+    check_with_model(nrc_off_load_mag(), {"LOAD_MAG after the resume, ", what});
+    check_with_model(nrc_off_load_phase(), {"LOAD_PHASE after the resume, ", what});
+
+    // Acquire and Track after the resume, with the attempt open throughout
+    foreach (env.model.word_log[i]) begin
+      nrc_word_obs_t entry = env.model.word_log[i];
+      if (entry.word >= resume_word && entry.word < plan.gate_end) model_states[entry.state] = 1'b1;
+    end
+    if (!model_states.exists(StateAcquire) || !model_states.exists(StateTrack))
+      fail_test($sformatf("%s: the model has no Acquire and Track after the resume", what));
+    foreach (polls[i]) begin
+      if (!polls[i][nrc_status_attempt_shift()])
+        fail_test($sformatf("%s: STATUS 0x%08x after the resume, no attempt open", what, polls[i]));
+      states_seen[int'((polls[i]>>nrc_status_acq_state_shift())&7)] = 1'b1;
+    end
+    if (!states_seen.exists(nrc_acq_state_acquire()) || !states_seen.exists(nrc_acq_state_track()))
+      fail_test($sformatf(
+                "%s: STATUS.ACQ_STATE missed Acquire or Track in %0d reads", what, polls.size()));
+
+    void'(check_no_slip(plan, found[0], plan.gate_end, resync.nrz.size(), what));
+    check_loop_registers(what);
+    if (resume_word < last_window + SlotLag) before_slot++;
+    $display("split_search_timeout: %s, timeout slot %0d, wedge %0d to %0d, load word %0d", what,
+             last_window + SlotLag, plan.servo_rise, plan.servo_fall, found[0].word);
+    env.model.word_log.delete();
+    cases++;
+  endtask
+
+  // Every wedge start the delay allows, with a wedge of 20 words and with
+  // wedges of one to three words, whose resume words cover w_e + 2 to
+  // w_e + 15 - D
+  task sweep_zone(int z, int unsigned timeouts[$]);
+    int reach = SlotLag - delay_of(z);
+    int turn = 0;
+    if (zone_setup[z].win32 || delay_of(z) >= SlotLag)
+      fail_test($sformatf("zone %0d does not leave room for a wedge before the slot", z));
+    foreach (timeouts[i]) begin
+      int after = 1 + i % reach;
+      run_case(z, timeouts[i], after, 20, $sformatf(
+               "zone %0d, T %0d, wedge of 20 words from w_e + %0d", z, timeouts[i], after));
+    end
+    for (int after = 1; after <= reach; after++) begin
+      for (int length = 1; length <= 3; length++) begin
+        int unsigned timeout = timeouts[turn++%timeouts.size()];
+        run_case(z, timeout, after, length, $sformatf(
+                 "zone %0d, T %0d, wedge of %0d words from w_e + %0d", z, timeout, length, after));
+      end
+    end
+  endtask
+
+  virtual task body();
+    setup_loops();
+    sector_bits = 600;
+    split_bits  = 300;
+    program_sync();
+    sweep_zone(1, '{8, 9, 10, 11, 12, 13, 14, 15, 16, 17});
+    sweep_zone(10, '{8, 13, 17});
+    $display("split_search_timeout: %0d cases, %0d with the resume word before the timeout slot",
+             cases, before_slot);
+  endtask
+
+endclass
+
+// =============================================================================
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_acq_test(string name);
-  nrc_test_gate_sweep          gate_sweep;
-  nrc_test_two_sectors_offset  two_sectors_offset;
-  nrc_test_delay_change        delay_change;
-  nrc_test_zone_extremes       zone_extremes;
-  nrc_test_gate_drop_line      gate_drop_line;
-  nrc_test_split_top           split_top;
-  nrc_test_split_edges         split_edges;
-  nrc_test_sync_miss_late_fall sync_miss_late_fall;
-  nrc_test_load_survey         load_survey;
+  nrc_test_gate_sweep           gate_sweep;
+  nrc_test_two_sectors_offset   two_sectors_offset;
+  nrc_test_delay_change         delay_change;
+  nrc_test_zone_extremes        zone_extremes;
+  nrc_test_gate_drop_line       gate_drop_line;
+  nrc_test_split_top            split_top;
+  nrc_test_split_edges          split_edges;
+  nrc_test_sync_miss_late_fall  sync_miss_late_fall;
+  nrc_test_load_survey          load_survey;
+  nrc_test_split_search_timeout split_search_timeout;
   case (name)
     "gate_sweep": begin
       gate_sweep = new();
@@ -906,6 +1096,10 @@ function automatic nrc_test_base create_acq_test(string name);
     "load_survey": begin
       load_survey = new();
       return load_survey;
+    end
+    "split_search_timeout": begin
+      split_search_timeout = new();
+      return split_search_timeout;
     end
     default: begin
       nrc_test_base test = create_servo_test(name);

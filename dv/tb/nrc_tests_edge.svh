@@ -822,3 +822,167 @@ class nrc_test_end_alignment_train extends nrc_edge_test;
   endtask
 
 endclass
+
+// =============================================================================
+// Split sector resumed after an early wedge and ended by a second one
+// =============================================================================
+class nrc_test_split_resume_twice extends nrc_edge_test;
+
+  int cases;
+
+  // The first wedge is two words long and rises on the first word whose
+  // first bit lies data_bits or more past D, inside the first part. The
+  // attempt resumes on the word after it, the second wedge rises gap words
+  // later and lasts second_words, and the read gate stays high for
+  // tail_words after that.
+  task run_case(int data_bits, int gap, int second_words, int tail_words);
+    nrc_edge_plan        plan;
+    nrc_nco_track        track;
+    nrc_nco_track        from_start = new();
+    nrc_packet           packet;
+    longint              rise;
+    longint              servo_rise;
+    longint              resume_word;
+    longint              second_rise;
+    longint              gate_end;
+    longint              data_offset;
+    longint              suspend_index;
+    longint              resume_index;
+    longint              end_index;
+    int                  count;
+    int                  beats;
+    logic         [ 7:0] keep;
+    logic         [31:0] flags;
+    int                  servo_early = 0;
+    string               what;
+
+    what = $sformatf(
+        "zone %0d, wedge %0d bits into the data, gap %0d, second wedge %0d, tail %0d",
+        zone,
+        data_bits,
+        gap,
+        second_words,
+        tail_words
+    );
+    env.wait_quiet();
+
+    // bit indices of B, D, the suspend, B' and F
+    data_offset = data_offset_now();
+    rise = earliest_rise();
+    track = track_to(rise);
+    from_start.load(zone_step(zone), phase_preset);
+    while (from_start.bits < data_offset + data_bits) from_start.advance();
+    servo_rise    = rise + from_start.word;
+    suspend_index = track.bits + from_start.bits;
+    resume_word   = servo_rise + 2;
+    second_rise   = resume_word + gap;
+    gate_end      = second_rise + second_words + tail_words;
+    from_start.advance_to(resume_word - rise);
+    resume_index = track.bits + from_start.bits;
+    from_start.advance_to(second_rise - rise);
+    end_index        = track.bits + from_start.bits;
+
+    plan             = edge_plan(ExpectServoEarly, sector_bits, pad_bits);
+    plan.start_index = track.bits;
+    plan.data_index  = track.bits + data_offset;
+    plan.end_index   = end_index;
+    plan.sector_bits = sector_bits;
+    plan.servo_rise  = servo_rise;
+    plan.servo_fall  = resume_word;
+    if (suspend_index - plan.data_index >= split_bits)
+      fail_test($sformatf("%s: the wedge lies past the first part", what));
+
+    // gates over the whole sector
+    if (rise - lead_words < env.source.tail_word())
+      fail_test($sformatf("%s: gate rise at word %0d overlaps earlier words", what, rise));
+    env.source.add(rise - lead_words - env.source.tail_word(), 1'b0);
+    env.source.add(lead_words, 1'b1);
+    place_medium(plan, rise, gate_end);
+    env.source.add(servo_rise - rise, 1'b1, 1'b1);
+    env.source.add(2, 1'b1, 1'b1, 1'b1);
+    env.source.add(gap, 1'b1, 1'b1);
+    env.source.add(second_words, 1'b1, 1'b1, 1'b1);
+    env.source.add(tail_words, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    finish_plans();
+
+    expect_index(rise, plan.start_index, "B", what);
+    expect_index(servo_rise, suspend_index, "the suspend", what);
+    expect_index(resume_word, resume_index, "B'", what);
+    expect_index(second_rise, end_index, "F", what);
+
+    // data bits D to the suspend, ended SERVO_EARLY
+    packet = env.scoreboard.packets[$];
+    count  = int'(suspend_index - plan.data_index);
+    beats  = (count + 7) / 8;
+    keep   = 8'((16'd1 << (count - 8 * (beats - 1))) - 16'd1);
+    if (packet.data.size() != count || packet.beats != beats || packet.last_keep != keep)
+      fail_test($sformatf(
+                "%s: %0d bits in %0d beats, TKEEP %02x, expected %0d bits in %0d beats, TKEEP %02x",
+                what,
+                packet.data.size(),
+                packet.beats,
+                packet.last_keep,
+                count,
+                beats,
+                keep
+                ));
+
+    // counters, flags and status
+    foreach (env.scoreboard.packets[i]) begin
+      if (env.scoreboard.packets[i].bad && env.scoreboard.packets[i].cause == CauseServoEarly)
+        servo_early++;
+    end
+    env.reg_check(nrc_off_cause_count(CauseServoEarly), servo_early, {"CAUSE_COUNT4, ", what});
+    check_with_model(nrc_off_cause_count(CauseServoEarly), {"CAUSE_COUNT4, ", what});
+    flags = (32'd1 << nrc_irq_packet_shift()) | (32'd1 << nrc_irq_bad_shift());
+    env.reg_check(nrc_off_irq_status(), flags, {"IRQ_STATUS, ", what});
+    check_with_model(nrc_off_irq_status(), {"IRQ_STATUS, ", what});
+    env.reg_write(nrc_off_irq_status(), flags);
+    check_idle_status(what);
+    $display("split_resume_twice: %s, rise %0d, D %0d, suspend %0d, B' %0d, F %0d", what, rise,
+             plan.data_index, suspend_index, resume_index, end_index);
+    cases++;
+  endtask
+
+  function void expect_index(longint word, longint index, string name, string what);
+    longint reached = bits_through.exists(word - 1) ? bits_through[word-1] : -1;
+    if (reached != index)
+      fail_test($sformatf(
+                "%s: %s planned at bit %0d, the model reached %0d", what, name, index, reached));
+  endfunction
+
+  task check_with_model(int unsigned addr, string what);
+    env.reg_check(addr, env.model.reg_read(addr), what);
+  endtask
+
+  virtual task body();
+    int gaps   [4] = '{1, 2, 3, 6};
+    int seconds[4] = '{1, 2, 3, 8};
+
+    load_case("eq_pr4_d20.txt");
+    gate_offset = 1.0 + real'($urandom % 6000) / 1000.0;
+    sector_bits = 400;
+    split_bits  = 200;
+    program_datapath();
+    start_monitor();
+
+    foreach (gaps[i]) begin
+      foreach (seconds[j]) begin
+        env.wait_quiet();
+        program_undelayed_zone(nrc_random::range(0, Zones - 1));
+        run_case(nrc_random::range(8, 180), gaps[i], seconds[j], ((i + j) % 2 == 0) ? 0 : 24);
+      end
+    end
+
+    // a whole sector afterwards
+    env.wait_quiet();
+    split_bits = 0;
+    program_sync();
+    void'(good_sector());
+    finish_plans();
+    check_all_registers("after the split sectors");
+    $display("split_resume_twice: %0d cases", cases);
+  endtask
+
+endclass
