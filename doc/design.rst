@@ -131,6 +131,19 @@ second register, and the slot part takes the older first. A resume is
 passed in the word tag, because the spacing can hold it after the servo
 gate has fallen.
 
+The search part has a window's result in cycle ``c_{w_e} + 9``, and the
+slot part applies it in slot ``w_e + 12``, which holds word ``w_e + 12 - D_u``.
+A servo-gate rise can therefore reach the slots before a timeout although
+the search part sees it after the result, or the reverse. The search part
+counts the words from the last window of a search to its load slot, and a
+wedge that starts within that count suspends the attempt on both sides and
+drops the timeout. A later wedge leaves the timeout to end the attempt. The
+slot part matches a find or a timeout against the search epoch in the word
+tag, which changes at the resume word, so a result of the first search never
+acts on the resumed one. When the search part resumed before it learned of
+a timeout that had already ended the attempt, it voids the windows of that
+resume, which then give no tone update and no find.
+
 The settings of the zone selected at a start hold for the whole attempt,
 including its resume after a wedge. They are latched as given in the
 following table.

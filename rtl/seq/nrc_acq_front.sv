@@ -285,6 +285,10 @@ module nrc_acq_front
   logic                             search_entry;
   logic                             feed;
   logic                             timeout_window;
+  logic                             before_load;
+  logic                             wedge_early_q;
+  logic                             timeout_void;
+  logic                             timeout_end;
   front_state_e                     state_d;
   attempt_t                         attempt_live;
 
@@ -305,6 +309,8 @@ module nrc_acq_front
     state_d      = state_q;
     search_entry = 1'b0;
     resume       = 1'b0;
+    timeout_void = 1'b0;
+    timeout_end  = 1'b0;
 
     if (start) begin
       state_d      = cfg_i.preset_mode ? FrontRun : FrontSearch;
@@ -327,19 +333,33 @@ module nrc_acq_front
             resume       = 1'b1;
           end
         end
+        // A timeout is seen up to three words before its load slot. A wedge
+        // that reaches the slots by then still suspends the attempt.
         FrontDone: begin
           if (read_low) begin
             state_d = FrontIdle;
+          end else if (servo_high && can_split && before_load) begin
+            state_d = FrontWedge;
           end
         end
         default: state_d = FrontIdle;
       endcase
 
+      // A timeout is dropped when its search was suspended by a wedge whose
+      // slot comes no later than the timeout's own.
+      if ((state_q == FrontWedge) || window_previous || search_entry) begin
+        timeout_void = wedge_early_q;
+      end else begin
+        timeout_void = (state_d == FrontWedge) && before_load;
+      end
+      timeout_end = timeout && (window_tag.attempt == attempt_q) && (state_d != FrontIdle) &&
+                    !timeout_void;
+
       // search outcomes of this attempt
       if (detect && window_current && (state_d inside {FrontSearch, FrontWait}) && !search_entry)
       begin
         state_d = FrontRun;
-      end else if (timeout && (window_tag.attempt == attempt_q) && (state_d != FrontIdle)) begin
+      end else if (timeout_end) begin
         state_d = FrontDone;
       end
     end
@@ -468,6 +488,7 @@ module nrc_acq_front
       armed_q            <= 1'b0;
       preset_q           <= 1'b0;
       split_used_q       <= 1'b0;
+      wedge_early_q      <= 1'b0;
       win32_q            <= 1'b0;
       search_win32_q     <= 1'b0;
       prev_win32_q       <= 1'b0;
@@ -507,7 +528,8 @@ module nrc_acq_front
         search_target_q    <= tone_target_q;
       end
       if ((state_q != FrontWedge) && (state_d == FrontWedge)) begin
-        split_used_q <= 1'b1;
+        split_used_q  <= 1'b1;
+        wedge_early_q <= before_load;
       end
 
       // Windows of the previous search may still be in flight after an entry
@@ -625,6 +647,11 @@ module nrc_acq_front
       if (detect) begin
         detected_q[window_tag.epoch] <= 1'b1;
       end
+      // A resume can come before the result of a timeout that had already
+      // ended the attempt. The windows of that resume are voided.
+      if (timeout_end && window_previous) begin
+        detected_q[epoch_q] <= 1'b1;
+      end
     end
   end
 
@@ -644,6 +671,21 @@ module nrc_acq_front
   logic [DelayWidth-1:0] load_lead;
 
   assign load_lead = DelayWidth'(LoadLead) - delay_i;
+
+  // Words up to the load slot of the last window
+  logic [DelayWidth-1:0] load_wait_q;
+
+  assign before_load = (load_wait_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_wait_q <= '0;
+    end else if (feed && timeout_window) begin
+      load_wait_q <= load_lead;
+    end else if (before_load) begin
+      load_wait_q <= load_wait_q - 1'b1;
+    end
+  end
 
   // The fit works on the previous search's last windows for eight cycles
   // after an entry and takes that search's window size with them.
@@ -743,7 +785,6 @@ module nrc_acq_front
           find: detect,
           timeout: timeout,
           epoch: window_tag.epoch,
-          attempt: window_tag.attempt,
           mag: window_mag
       };
       for (int stage = 1; stage < OutcomeDelay; stage++) begin

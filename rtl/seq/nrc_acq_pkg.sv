@@ -45,11 +45,10 @@ package nrc_acq_pkg;
 
   // outcome of a search, in the cycle of its load slot
   typedef struct packed {
-    logic                      find;
-    logic                      timeout;
-    logic [EpochWidth-1:0]     epoch;
-    logic [AttemptIdWidth-1:0] attempt;
-    logic [MagWidth-1:0]       mag;
+    logic                  find;
+    logic                  timeout;
+    logic [EpochWidth-1:0] epoch;
+    logic [MagWidth-1:0]   mag;
   } outcome_t;
 
   // fit results for the load slot

@@ -13,8 +13,8 @@ module nrc_acq_slot
     // word of slot t in cycle c_t
     /* verilator lint_off UNUSEDSIGNAL */
     input  sideband_t                         sb_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  word_tag_t                         tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bit_index_t                        bit_count_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                              cfg_i,
@@ -123,7 +123,7 @@ module nrc_acq_slot
   assign gate_event = read_low || servo_high;
   assign can_split  = !split_used_q && (split_bits_q != '0) && (split_bits_q < sector_bits_q);
   assign find       = outcome_i.find && (outcome_i.epoch == tag_i.epoch);
-  assign timeout    = outcome_i.timeout && (outcome_i.attempt == tag_i.attempt);
+  assign timeout    = outcome_i.timeout && (outcome_i.epoch == tag_i.epoch);
   assign held_load  = resumed_q || (!fresh_q && fit_i.in_tol);
 
   always_comb begin
@@ -152,10 +152,10 @@ module nrc_acq_slot
       unique case (state_q)
         AcqIdle: ;
 
+        // A find or timeout of the suspended search is dropped here
         AcqWedge: begin
-          if (read_low || timeout) begin
+          if (read_low) begin
             want[SlotEnd] = 1'b1;
-            end_cause     = read_low ? CauseReadEarly : CauseNoPreamble;
             close         = 1'b1;
             state_d       = AcqIdle;
           end else if (tag_i.resume) begin
