@@ -53,7 +53,7 @@ is not needed. CI installs ccache from Debian.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make test` | Builds the benches and runs `dv/tests/tests.txt`; failures listed in `dv/tests/known_issues.txt` are reported but do not fail |
+| `make test` | Builds the benches and runs `dv/tests/tests.txt`. A failure listed in `dv/tests/known_issues.txt` is reported but does not fail the run when the test prints the failure text given in its line |
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
