@@ -24,6 +24,7 @@ class nrc_model_attempt;
 
   // zone fields latched at the start, the step already clamped
   int            zone            = 0;
+  int unsigned   zone_changes    = 0;
   int unsigned   zone_step;
   logic   [31:0] zone_cfg;
   int unsigned   tone_inc;
@@ -220,6 +221,8 @@ class nrc_model;
   bit                      low_pending;
   longint                  recent_ends         [   $];
   bit                      freq_valid;
+  int unsigned             zone_changes;
+  longint                  attempts_started;
   bit                      start_held;
   int                      required;
   bit                      gain_load_pending;
@@ -438,6 +441,8 @@ class nrc_model;
     low_pending = 0;
     recent_ends.delete();
     freq_valid = 0;
+    zone_changes = 0;
+    attempts_started = 0;
     start_held = 0;
     required = 0;
     gain_load_pending = 0;
@@ -603,7 +608,10 @@ class nrc_model;
     regs[a] = data & mask;
     if (a >= AddrEqTap && a < AddrEqTap + 4 * Taps)
       adapt.write_now(int'((a - AddrEqTap) >> 2), nrc_sext(regs[a], 10));
-    if (regs[AddrCtrl][3:0] != zone_before) freq_valid = 0;
+    if (regs[AddrCtrl][3:0] != zone_before) begin
+      freq_valid = 0;
+      zone_changes++;
+    end
     apply_config();
   endfunction
 
@@ -695,7 +703,6 @@ class nrc_model;
     det.set_target(coef, int'(target[20:16]));
     det.set_postcoder(int'(regs[AddrCtrl][10:9]));
     slicer.set_target(coef, int'(target[20:16]));
-    if (!agc_enabled()) gain = {zone_vga(), 8'd0};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -704,11 +711,6 @@ class nrc_model;
   // fields of the zone that CTRL.ZONE selects now
   function logic [31:0] zone_field(int unsigned first);
     return regs[zone_addr(first, int'(regs[AddrCtrl][3:0]))];
-  endfunction
-
-  function logic [7:0] zone_vga();
-    logic [31:0] cfg = zone_field(AddrZoneCfg);
-    return cfg[7:0];
   endfunction
 
   function bit preset_mode();
@@ -777,10 +779,8 @@ class nrc_model;
     return last_read_gate;
   endfunction
 
-  // Value on vga_code_o after the last word's capture edge. Without AGC it
-  // follows the zone field at once, as a register write completes.
+  // value on vga_code_o after the last word's capture edge
   function logic [7:0] vga_code();
-    if (!agc_enabled()) return zone_vga();
     return vga;
   endfunction
 
@@ -862,23 +862,20 @@ class nrc_model;
   // Decision-directed updates land nine edges after their slot and tone
   // updates twelve after the window's last word. A start reloads A at the
   // edge after the start word. Of the updates landing on one edge only the
-  // first of start, tone and decision-directed is kept.
+  // first of start, tone and decision-directed is kept. Without AGC only the
+  // start's load moves A.
   function void update_gain(longint w);
     logic [31:0] agc = regs[AddrAgcGain];
     int          slot = slot_of(w - LoopDelay);
     int          tone = slot_of(w - FoundDelay);
 
     vga = gain[15:8];
-    if (!agc_enabled()) begin
-      gain = {zone_vga(), 8'd0};
-      gain_load_pending = 0;
-      return;
-    end
     if (gain_load_pending) begin
       gain = {start_vga, 8'd0};
       gain_load_pending = 0;
       return;
     end
+    if (!agc_enabled()) return;
     if (w >= FoundDelay && word_tone_hit[tone]) begin
       gain = sat_u16(longint'(gain) + word_tone[tone]);
       return;
@@ -1012,8 +1009,10 @@ class nrc_model;
     searching = 0;
     if (low_run >= DelayMax) delay_used = attempt.delay();
 
+    attempt.zone_changes = zone_changes;
+    attempts_started++;
     start_held = freq_valid && !ctrl[5];
-    gain_load_pending = !start_held;
+    gain_load_pending = !start_held || !ctrl[7];
     start_vga = attempt.vga();
     event_item = schedule(w + delay_used, SlotStart, attempt);
     event_item.preset = ctrl[4];
@@ -1551,7 +1550,6 @@ class nrc_model;
       packets_total++;
       if (bad) packets_bad++;
       if (bad) cause_count[cause]++;
-      freq_valid = !bad;
     end
   endfunction
 
@@ -1610,6 +1608,7 @@ class nrc_model;
       cause = CauseLossOfLock;
     end
     emit(1, bad, cause);
+    freq_valid = !bad && attempt.zone_changes == zone_changes;
     void'(attempts.pop_front());
     head_ready = 0;
   endfunction

@@ -2618,8 +2618,12 @@ module tb_model;
   // ===========================================================================
   // Held frequency between sectors
   // ===========================================================================
-  task automatic read_sector(real period, int gap, int data_bits, int read_bits);
+  // With swap_word set, CTRL.ZONE is written away and back that many words
+  // into the gate, which are two changes of the zone.
+  task automatic read_sector(real period, int gap, int data_bits, int read_bits,
+                             int swap_word = -1);
     rc_track track = new(8.0 * (driven + gap) - 4.4 * period, period);
+    int      words = int'((128 + 16 + read_bits) * period / 8.0);
     track.write_preamble(128);
     track.write_mark(Mark, 16);
     track.write_data(data_bits, 1);
@@ -2627,7 +2631,14 @@ module tb_model;
     track.to_time = track.time_of(128 + 16 + data_bits + 40);
     tracks.push_back(track);
     drive_medium(gap, 0, 0);
-    drive_medium(int'((128 + 16 + read_bits) * period / 8.0), 1, 0);
+    if (swap_word < 0) begin
+      drive_medium(words, 1, 0);
+      return;
+    end
+    drive_medium(swap_word, 1, 0);
+    model.reg_write('h004, model.regs['h004] ^ 32'h1);
+    model.reg_write('h004, model.regs['h004] ^ 32'h1);
+    drive_medium(words - swap_word, 1, 0);
   endtask
 
   task automatic check_held_frequency();
@@ -2635,7 +2646,7 @@ module tb_model;
     bit bits[$];
     bit bad;
     int cause;
-    bit expected[7] = '{0, 1, 0, 1, 0, 0, 1};
+    bit expected[9] = '{0, 1, 0, 1, 0, 0, 1, 1, 0};
 
     start_medium();
     setup_loop(2, 0, 3, hit_threshold(16), AcqGains, TrkGains);
@@ -2672,8 +2683,15 @@ module tb_model;
     read_sector(period, 100, 300, 340);
     drive_medium(100, 0, 0);
 
-    check(model.loads.size() == 7, $sformatf("held frequency: %0d loads", model.loads.size()));
-    for (int i = 0; i < 7 && i < model.loads.size(); i++) begin
+    // a zone change during a good sector keeps its packet from setting the flag
+    read_sector(period, 0, 300, 340, 60);
+    drive_medium(100, 0, 0);
+    check(!model.freq_valid, "frequency valid after a sector with a zone change");
+    read_sector(period, 0, 300, 340);
+    drive_medium(100, 0, 0);
+
+    check(model.loads.size() == 9, $sformatf("held frequency: %0d loads", model.loads.size()));
+    for (int i = 0; i < 9 && i < model.loads.size(); i++) begin
       check(model.loads[i].held == expected[i], $sformatf(
             "held frequency: load %0d held %0d", i, model.loads[i].held));
       check(model.loads[i].start_held == expected[i], $sformatf(
@@ -2683,8 +2701,8 @@ module tb_model;
               "held frequency: load %0d changed the step", i));
       end
     end
-    check(packets_in_model() == 7, $sformatf("held frequency: %0d packets", packets_in_model()));
-    for (int p = 0; p < 7; p++) begin
+    check(packets_in_model() == 9, $sformatf("held frequency: %0d packets", packets_in_model()));
+    for (int p = 0; p < 9; p++) begin
       int wrong = 0;
       packet_bits(p, bits, bad, cause);
       foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
@@ -2827,10 +2845,29 @@ module tb_model;
     check(codes[start+14] == 16 && codes[start+15] == 'h8F && codes[start+17] == 'hFF,
           "gain limits: codes of the tone updates");
 
-    // without AGC the integrator follows the zone field at once
+    // Without AGC, A holds between starts and through a zone change, and
+    // every start loads the field of its own zone.
     model.reg_write('h004, 32'h0000_0400);
-    check(model.gain_int() == 'h1000 && model.vga_code() == 16, $sformatf(
+    model.reg_write('h104, 32'h3050);
+    model.reg_write('h124, 32'h3060);
+    drive_medium(16, 0, 0);
+    check(model.gain_int() == 'hFFFF && model.vga_code() == 'hFF, $sformatf(
           "gain limits: A is 0x%h with AGC off", model.gain_int()));
+    begin
+      int first = codes.size();
+      int wrong = 0;
+      drive_medium(20, 1, 0);
+      model.reg_write('h004, 32'h0000_0401);
+      drive_medium(20, 1, 0);
+      drive_medium(16, 0, 0);
+      drive_medium(20, 1, 0);
+      for (int w = first; w < codes.size(); w++) begin
+        int expected = (w < first + 2) ? 'hFF : (w < first + 58) ? 'h50 : 'h60;
+        wrong += codes[w] != expected;
+      end
+      check(wrong == 0 && model.word_log[first+1].gain == 'h5000, $sformatf(
+            "gain limits: %0d codes off with AGC off", wrong));
+    end
 
     // Decision-directed updates limited to 16 bits on a clipped signal. U is
     // 4 here because the 8-bit interpolator output keeps z within 32, so with

@@ -23,9 +23,11 @@ class nrc_env;
   // NCO bits per slot whose word has the read gate high
   int                     bits_per_word[int];
 
-  // CTRL.ZONE as written, and the packet count when it last changed
+  // CTRL.ZONE as written, the packet count when the model was made, and the
+  // number of packets whose attempts started before the last zone change
   int                     ctrl_zone;
-  int                     zone_changed_at;
+  int                     packets_base;
+  longint                 zone_changed_at;
 
   // per-word observables kept by every new model
   bit                     log_words;
@@ -145,7 +147,8 @@ class nrc_env;
     model.log_words = log_words;
     scoreboard.restart(model);
     ctrl_zone       = 0;
-    zone_changed_at = scoreboard.packets.size();
+    packets_base    = scoreboard.packets.size();
+    zone_changed_at = packets_base;
     code_seen       = 1'b0;
     release_pending = 1'b1;
     while (release_pending) @(negedge vif.clk);
@@ -161,7 +164,8 @@ class nrc_env;
     model.log_words = log_words;
     scoreboard.restart(model);
     ctrl_zone           = 0;
-    zone_changed_at     = scoreboard.packets.size();
+    packets_base        = scoreboard.packets.size();
+    zone_changed_at     = packets_base;
     code_seen           = 1'b0;
     release_pending     = 1'b0;
     edges_since_release = vif.clk ? -1 : 0;
@@ -181,13 +185,16 @@ class nrc_env;
     if ((addr & 'hFFC) == nrc_off_ctrl()) note_zone(int'((data >> nrc_ctrl_zone_shift()) & 'hF));
   endtask
 
+  // The attempts in flight at a zone change are those the model has started,
+  // because both start on the same word.
   function void note_zone(int zone);
-    if (zone != ctrl_zone) zone_changed_at = scoreboard.packets.size();
+    if (zone != ctrl_zone) zone_changed_at = packets_base + model.attempts_started;
     ctrl_zone = zone;
   endfunction
 
   // STATUS.FREQ_VALID once the pipeline has drained: set by a packet without
-  // BAD, cleared by a bad one and by a change of zone
+  // BAD whose attempt started after the last change of zone, cleared by a bad
+  // one and by a change of zone
   function bit expected_freq_valid();
     int count = scoreboard.packets.size();
     if (count <= zone_changed_at) return 1'b0;
