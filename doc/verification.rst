@@ -122,8 +122,12 @@ model for each of 32 words from the start of the access.
 Register writes in the other top-level tests are made while the input is quiet and
 the pipeline has drained, and the model applies them when the APB access
 completes. The exception is a field that the block latches at the next start
-(``CTRL.ZONE`` and the DELAY field of a zone), which ``delay_change`` writes
-during a sector.
+(``CTRL.ZONE`` and the DELAY field of a zone), which ``delay_change``,
+``zone_write_next_sector`` and ``vga_agc_off_zone_write`` write during a
+sector. ``zone_write_next_sector`` also rewrites the equalizer taps, with
+their values unchanged, in the gap after a sector. ``zone_write_hold`` runs ``pclk_i`` on the edges of ``clk_i`` and judges the
+start word against the three-word hold of the specification, because the
+edge at which a write lands is not fixed there.
 
 The acquisition tests in ``dv/tb/nrc_tests_acq.svh`` check function and run
 at 36 dB. At 30 dB the phase error that a load leaves in zone 15 reaches 0.2
@@ -233,6 +237,30 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        zones 0 and 15
      - ``tb_top gate_restart_sweep`` (``+restart_part=pairs``, ``second``,
        ``zone`` or ``race`` runs one part)
+   * - Start hold after one write of CTRL.ZONE, of a field of the selected
+       zone, of PHASE_PRESET, of SECTOR_BITS or of SPLIT_BITS, its access
+       started from 14 words before to 2 words after the read-gate rise with
+       ``pclk_i`` on the edges of ``clk_i``, the start word seen on
+       ``vga_code_o``: three steps in a row held, to the rise plus 1, 2 and
+       3, with the new value used up to the last held step and the old one
+       after it
+     - ``tb_top zone_write_hold`` (``+pclk_on_clk``)
+   * - CTRL.ZONE written from 0 to 15 in the middle of a sector's data or
+       after its packet, STATUS.FREQ_VALID clear once that packet has left,
+       the taps written after its gate fall, and a zone-15 sector 100 words
+       later at 26 dB read whole after a start that loads the zone step
+     - ``tb_top zone_write_next_sector`` (three rounds of each)
+   * - CTRL.ZONE written during a sector with the AGC off, between zones of
+       VGA preset 128 and 144 in both directions: ``vga_code_o`` against the
+       model on every edge, the attempt's preset through the sector and the
+       new one from the next start, both sectors read whole
+     - ``tb_top vga_agc_off_zone_write``
+   * - Tone updates of the gain integrator at the limits of sat_16, upward
+       from a preset below 128 and from 0xFF00, downward from 0xFFFF after a
+       start that kept A: ``vga_code_o`` against the formula for the first
+       three updates and against the model on every edge, VGA_DC after each
+       sector
+     - ``tb_top tone_update_saturation``
    * - Missing preamble, loss of lock
      - ``tb_top no_preamble``, ``tb_top loss_of_lock``
    * - Loss-of-lock sums with the target (3, 3, -3, -3) and U = 4 and the

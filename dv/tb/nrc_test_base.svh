@@ -858,6 +858,49 @@ class nrc_test_base;
     if (check_counters) check_packet_counters();
   endtask
 
+  // ===========================================================================
+  // VGA code per edge
+  // ===========================================================================
+  // vga_code_o after each edge, and the model's code for the same edge. The
+  // model has already taken the word of the coming edge, so its code is one
+  // edge ahead of the port.
+  logic           [ 7:0] vga_port        [longint];
+  logic           [ 7:0] vga_model       [longint];
+
+  task trace_vga();
+    forever begin
+      @(negedge env.vif.clk);
+      #2ps;
+      if (env.word < 1) continue;
+      vga_port[env.word-1] = env.vif.vga_code;
+      vga_model[env.word]  = env.model.vga_code();
+    end
+  endtask
+
+  function void clear_vga_trace();
+    vga_port.delete();
+    vga_model.delete();
+  endfunction
+
+  function void check_vga_model(longint first, longint last, string what);
+    for (longint e = first; e <= last; e++) begin
+      if (!vga_port.exists(e) || !vga_model.exists(e))
+        fail_test($sformatf("%s: no VGA code traced for edge %0d", what, e));
+      if (vga_port[e] !== vga_model[e])
+        fail_test($sformatf("%s: vga_code_o is %0d after edge %0d, the model gives %0d", what,
+                            vga_port[e], e, vga_model[e]));
+    end
+  endfunction
+
+  function void check_vga_code(longint first, longint last, int expected, string what);
+    for (longint e = first; e <= last; e++) begin
+      if (!vga_port.exists(e)) fail_test($sformatf("%s: no VGA code traced for edge %0d", what, e));
+      if (vga_port[e] !== 8'(expected))
+        fail_test($sformatf("%s: vga_code_o is %0d after edge %0d, expected %0d", what,
+                            vga_port[e], e, expected));
+    end
+  endfunction
+
   task check_packet_counters();
     int unsigned total = 0;
     int unsigned bad = 0;

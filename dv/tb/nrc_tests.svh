@@ -8,7 +8,7 @@
 class nrc_test_regs_basic extends nrc_test_base;
 
   // Random value inside the specified range of every field. AGC_EN and
-  // ADAPT_EN stay clear so that vga_code_o keeps following the zone, and
+  // ADAPT_EN stay clear so that A holds without a start, and
   // SV_CTRL.SWAP stays clear because a swap pending without a wedge would
   // refuse the bank writes that follow.
   function logic [31:0] legal_value(int unsigned addr);
@@ -94,6 +94,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     int unsigned        ctrl;
     int unsigned        pattern;
     logic        [31:0] data;
+    logic        [ 7:0] code;
     bit                 err;
 
     ctrl    = nrc_off_ctrl();
@@ -147,12 +148,14 @@ class nrc_test_regs_basic extends nrc_test_base;
     check_all_registers("after refused accesses");
     $display("registers: %0d mapped, %0d unmapped words refused", addrs.size(), unmapped.size());
 
-    // VGA code follows the selected zone
+    // without the AGC and without a start, a new zone preset leaves the code
     zone = 9;
     write_zone_vga(zone, 151);
     env.reg_write(nrc_off_ctrl(), ctrl_word());
     env.wait_words(16);
-    if (env.vif.vga_code != 8'd151) fail_test($sformatf("vga_code_o is %0d", env.vif.vga_code));
+    code = env.vif.vga_code;
+    if (code != env.model.vga_code())
+      fail_test($sformatf("vga_code_o is %0d, the model gives %0d", code, env.model.vga_code()));
     env.reg_check(nrc_off_vga_dc(), env.model.reg_read(nrc_off_vga_dc()), "VGA_DC");
 
     // APB reset alone keeps the configuration, and an access in the first
@@ -160,7 +163,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     #1731ps;
     env.vif.preset_n = 1'b0;
     env.wait_words(40);
-    if (env.vif.vga_code != 8'd151) fail_test("vga_code_o changed under the APB reset");
+    if (env.vif.vga_code != code) fail_test("vga_code_o changed under the APB reset");
     @(negedge env.vif.pclk);
     env.vif.preset_n = 1'b1;
     env.apb.transfer(1'b0, 12'(ctrl), '0, 4'h0, data, err, 1'b1);
@@ -192,12 +195,12 @@ class nrc_test_preset_zones extends nrc_test_base;
       else program_sync();
       write_zone_vga(z, vga);
       program_zone(z);
-      env.wait_words(16);
-      if (env.vif.vga_code != 8'(vga))
-        fail_test($sformatf("zone %0d: vga_code_o %0d", z, env.vif.vga_code));
 
+      // the start loads the preset, and A holds it after the sector
       void'(good_sector(0, scale));
       finish_plans();
+      if (env.vif.vga_code != 8'(vga))
+        fail_test($sformatf("zone %0d: vga_code_o %0d", z, env.vif.vga_code));
       env.reg_check(nrc_off_nco_step(), env.model.reg_read(nrc_off_nco_step()), "NCO_STEP");
       check_idle_status("after a good sector");
     end
@@ -503,15 +506,15 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     program_datapath();
     program_zone(0);
 
-    // a VGA code away from its reset value, so that the reset must move it
+    // a VGA code away from its reset value, loaded by the start, so that the
+    // reset must move it
     write_zone_vga(0, 132);
-    env.wait_words(16);
-    if (env.vif.vga_code != 8'd132)
-      fail_test($sformatf("vga_code_o is %0d before the reset", env.vif.vga_code));
 
     // traffic during the sector
     void'(good_sector());
     while (env.scoreboard.beats_compared < 40) env.wait_words(1);
+    if (env.vif.vga_code != 8'd132)
+      fail_test($sformatf("vga_code_o is %0d before the reset", env.vif.vga_code));
     traffic_on = 1'b1;
     fork
       traffic();
@@ -827,17 +830,17 @@ class nrc_test_preset_mid_traffic extends nrc_test_base;
 
     vga_code = 8'd132;
     write_zone_vga(0, vga_code);
-    env.wait_words(16);
-    if (env.vif.vga_code != vga_code)
-      fail_test($sformatf("vga_code_o is %0d before the resets", env.vif.vga_code));
 
-    // sectors, with reads and writes running throughout
+    // sectors, with reads and writes running throughout, the first start
+    // loading the code
     repeat (Sectors) void'(good_sector());
     traffic_on = 1'b1;
     fork
       traffic();
     join_none
     while (env.scoreboard.beats_compared < 40) env.wait_words(1);
+    if (env.vif.vga_code != vga_code)
+      fail_test($sformatf("vga_code_o is %0d before the resets", env.vif.vga_code));
 
     // short, a few cycles, long, at random pclk_i phases
     widths = '{

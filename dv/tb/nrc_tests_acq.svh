@@ -858,6 +858,313 @@ class nrc_test_sync_miss_late_fall extends nrc_edge_test;
 endclass
 
 // =============================================================================
+// CTRL.ZONE written during a sector, the next sector in the new zone
+// =============================================================================
+// The zone-0 packet completes after the write, so it must leave the
+// frequency-valid flag clear and the zone-15 start must load the zone step.
+// The same pair runs with the write made once the zone-0 packet has left.
+// The taps are written once the flag has been read. Ten writes take longer
+// than what is left of the 100-word gap, so the last ones land during the
+// zone-15 search, which their unchanged values leave alone.
+class nrc_test_zone_write_next_sector extends nrc_acq_test;
+
+  localparam int GapWords = 100;
+  localparam int DataBits = 1500;
+  localparam int Rounds   = 3;
+  localparam int LastZone = Zones - 1;
+
+  function new();
+    snr_db = 26.0;
+  endfunction
+
+  task write_taps();
+    for (int i = 0; i < Taps; i++) write_live(nrc_off_eq_tap(i), 32'(eq_case.taps[i]) & 32'h3FF);
+  endtask
+
+  task run_pair(bit after_packet, int round);
+    nrc_sector_plan first;
+    nrc_sector_plan second;
+    nrc_load_t      load;
+    logic    [31:0] status;
+    longint         rate_word;
+    int             delivered;
+    string          what;
+
+    if (after_packet) what = $sformatf("round %0d, CTRL.ZONE written after the zone-0 packet", round);
+    else what = $sformatf("round %0d, CTRL.ZONE written during the zone-0 sector", round);
+    env.wait_quiet();
+    select_loop_zone(0);
+    if (lock_threshold(LastZone) > lock_threshold(0))
+      env.reg_write(nrc_off_lock_thresh(), lock_threshold(LastZone));
+    first              = random_sector(random_offset(0.004), DataBits);
+    second             = plan_in_zone(LastZone, random_offset(0.004), DataBits);
+    second.gate_offset = 4.0 + 4.0 * nrc_random::uniform();
+    delivered          = env.scoreboard.packets.size();
+    schedule_pair(first, second, GapWords);
+    rate_word = longint'($floor(second.start_time / 8.0));
+    fork
+      switch_rate_at(rate_word, second.samples_per_bit);
+    join_none
+
+    zone            = LastZone;
+    samples_per_bit = zone_samples_per_bit(LastZone);
+    if (!after_packet) begin
+      wait_for_word((first.gate_rise + first.gate_end) / 2);
+      write_live(nrc_off_ctrl(), ctrl_word());
+      if (env.word >= first.gate_end - 8) fail_test($sformatf("%s: zone written too late", what));
+    end
+    // flag after the zone-0 packet, then the taps
+    wait_for_word(first.gate_end + 1);
+    while (env.scoreboard.packets.size() == delivered) begin
+      if (env.word >= second.gate_rise - 40)
+        fail_test($sformatf("%s: no zone-0 packet by word %0d", what, env.word));
+      env.wait_words(1);
+    end
+    if (after_packet) write_live(nrc_off_ctrl(), ctrl_word());
+    read_status(status);
+    if (status[nrc_status_freq_valid_shift()])
+      fail_test($sformatf("%s: STATUS.FREQ_VALID set after the zone-0 packet", what));
+    if (env.word + 3 >= second.gate_rise)
+      fail_test($sformatf("%s: zone written and STATUS read by word %0d, rise at %0d", what,
+                          env.word, second.gate_rise));
+    write_taps();
+    env.scoreboard.zone = LastZone;
+    finish_plans();
+
+    check_sector(first, {what, ", zone 0"}, -1, load, 1'b1);
+    check_sector(second, {what, ", zone 15"}, -1, load);
+    if (load.start_held)
+      fail_test($sformatf("%s: the zone-15 start kept the frequency of zone 0", what));
+  endtask
+
+  // +next_sector_part=during or after runs one kind of pair alone
+  virtual task body();
+    string part = "";
+    setup_loops();
+    preset_on_read = 1'b0;
+    sector_bits = DataBits;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    void'($value$plusargs("next_sector_part=%s", part));
+    for (int round = 0; round < Rounds; round++) begin
+      if (part != "after") run_pair(1'b0, round);
+      if (part != "during") run_pair(1'b1, round);
+    end
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// CTRL.ZONE written during a sector with AGC off
+// =============================================================================
+// The two zones have VGA presets 128 and 144. With AGC off the code must
+// keep the preset of the attempt's zone through the sector and take the new
+// zone's preset at the next start. Each sector's amplitude is scaled so that
+// its own preset gives the usual signal.
+class nrc_test_vga_agc_off_zone_write extends nrc_acq_test;
+
+  localparam int GapWords = 100;
+  localparam int DataBits = 1500;
+  localparam int LowVga   = 128;
+  localparam int HighVga  = 144;
+
+  function new();
+    snr_db = 30.0;
+  endfunction
+
+  task switch_medium_at(longint word, real rate, real amplitude);
+    wait_for_word(word - 1);
+    env.source.channel.samples_per_bit = rate;
+    env.source.channel.amplitude       = amplitude;
+  endtask
+
+  task run_pair(int from_zone, int to_zone);
+    nrc_sector_plan first;
+    nrc_sector_plan second;
+    nrc_load_t      load;
+    real            first_amplitude;
+    real            second_amplitude;
+    string          what;
+
+    what = $sformatf("zone %0d (VGA %0d) to zone %0d (VGA %0d)", from_zone,
+                     zone_setup[from_zone].vga, to_zone, zone_setup[to_zone].vga);
+    env.wait_quiet();
+    select_loop_zone(from_zone);
+    if (lock_threshold(to_zone) > lock_threshold(from_zone))
+      env.reg_write(nrc_off_lock_thresh(), lock_threshold(to_zone));
+    first  = random_sector(random_offset(0.004), DataBits);
+    second = plan_in_zone(to_zone, random_offset(0.004), DataBits);
+    schedule_pair(first, second, GapWords);
+    first_amplitude  = eq_case.amplitude / nrc_afe::gain(8'(zone_setup[from_zone].vga));
+    second_amplitude = eq_case.amplitude / nrc_afe::gain(8'(zone_setup[to_zone].vga));
+    env.source.channel.amplitude = first_amplitude;
+    fork
+      switch_medium_at(longint'($floor(second.start_time / 8.0)), second.samples_per_bit,
+                       second_amplitude);
+    join_none
+
+    zone            = to_zone;
+    samples_per_bit = zone_samples_per_bit(to_zone);
+    wait_for_word((first.gate_rise + first.gate_end) / 2);
+    write_live(nrc_off_ctrl(), ctrl_word());
+    if (env.word >= first.gate_end - 8) fail_test($sformatf("%s: zone written too late", what));
+    env.scoreboard.zone = to_zone;
+
+    // code through the first sector, before its data is judged
+    wait_for_word(first.gate_end + 4);
+    check_vga_model(first.gate_rise - 8, first.gate_end, {what, ", first sector"});
+    check_vga_code(first.gate_rise + 2, first.gate_end, zone_setup[from_zone].vga,
+                   {what, ", first sector"});
+
+    finish_plans();
+    check_vga_model(first.gate_end, second.gate_end, {what, ", second sector"});
+    check_vga_code(first.gate_end, second.gate_rise + 1, zone_setup[from_zone].vga,
+                   {what, ", before the second start"});
+    check_vga_code(second.gate_rise + 2, second.gate_end, zone_setup[to_zone].vga,
+                   {what, ", second sector"});
+    check_sector(first, {what, ", first"}, -1, load, 1'b1);
+    check_sector(second, {what, ", second"}, -1, load);
+    clear_vga_trace();
+  endtask
+
+  virtual task body();
+    int low_zone  = nrc_random::range(0, Zones - 1);
+    int high_zone = (low_zone + nrc_random::range(1, Zones - 1)) % Zones;
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = DataBits;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    zone_setup[low_zone].vga  = LowVga;
+    zone_setup[high_zone].vga = HighVga;
+    env.reg_write(nrc_off_zone_cfg(low_zone), zone_cfg_word(low_zone));
+    env.reg_write(nrc_off_zone_cfg(high_zone), zone_cfg_word(high_zone));
+    fork
+      trace_vga();
+    join_none
+    run_pair(low_zone, high_zone);
+    run_pair(high_zone, low_zone);
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
+// Tone updates of the gain integrator at the 16-bit limit
+// =============================================================================
+// With PRE_THRESH zero every window of the search hits, so window m ends on
+// the start word s plus 2m and its update lands at edge s + 2m + 12, shown
+// from the next edge. KT 255 with ET 0 drives every term to its limit
+// whenever the window magnitude is at least 129 away from TONE_TARGET.
+class nrc_test_tone_update_saturation extends nrc_acq_test;
+
+  localparam int UpZone    = 2;
+  localparam int DownZone  = 7;
+  localparam int FullVga   = 255;
+  localparam int TermHigh  = 32767;
+  localparam int TermLow   = -32768;
+  localparam int Updates   = 3;
+
+  function new();
+    snr_db = 30.0;
+  endfunction
+
+  static function int sat_u16(int value);
+    if (value < 0) return 0;
+    if (value > 'hFFFF) return 'hFFFF;
+    return value;
+  endfunction
+
+  function void set_tone(int z, int unsigned target);
+    zone_setup[z].pre_thresh  = 0;
+    zone_setup[z].tone_target = target;
+  endfunction
+
+  function logic [31:0] agc_ctrl();
+    return ctrl_word() | (32'd1 << nrc_ctrl_agc_en_shift());
+  endfunction
+
+  // Codes of the first updates from A as the start leaves it. The last
+  // window magnitude must lie within the range that saturates the term.
+  task check_updates(nrc_sector_plan plan, int start_gain, int term, string what);
+    longint      start = plan.gate_rise;
+    int          gain = start_gain;
+    logic [31:0] magnitude;
+    logic [31:0] readback;
+
+    env.reg_read(nrc_off_load_mag(), magnitude);
+    if (magnitude < 129 || magnitude > 32'h00FF_FFFF - 129)
+      fail_test($sformatf("%s: LOAD_MAG %0d does not saturate the tone term", what, magnitude));
+    check_vga_code(start + 2, start + 14, gain >> 8, what);
+    for (int m = 1; m <= Updates; m++) begin
+      gain = sat_u16(gain + term);
+      check_vga_code(start + 2 * m + 13, start + 2 * m + 14, gain >> 8,
+                     $sformatf("%s, update %0d", what, m));
+    end
+    check_vga_model(start - 8, plan.gate_end, what);
+    env.reg_read(nrc_off_vga_dc(), readback);
+    if (readback[7:0] != 8'(gain >> 8))
+      fail_test($sformatf("%s: VGA_DC code %0d, expected %0d", what, readback[7:0], gain >> 8));
+  endtask
+
+  task run_sector(nrc_sector_plan plan, real scale);
+    schedule(plan, -1, 1'b0, scale);
+    finish_plans();
+  endtask
+
+  virtual task body();
+    nrc_sector_plan plan;
+    logic    [31:0] status;
+    int             preset = nrc_random::range(64, 127);
+
+    setup_loops();
+    preset_on_read = 1'b1;
+    sector_bits = 1024;
+    program_sync();
+    env.reg_write(nrc_off_agc_gain(), 32'd255 << nrc_agc_gain_kt_shift());
+    zone_setup[UpZone].vga   = preset;
+    zone_setup[DownZone].vga = FullVga;
+    set_tone(UpZone, 32'h00FF_FFFF);
+    set_tone(DownZone, 32'h00FF_FFFF);
+    write_zone_entry(UpZone);
+    write_zone_entry(DownZone);
+    fork
+      trace_vga();
+    join_none
+
+    // upward from the preset, sector left unjudged as the gain jumps in it
+    select_loop_zone(UpZone);
+    env.reg_write(nrc_off_ctrl(), agc_ctrl());
+    plan = random_sector(random_offset(0.004), sector_bits);
+    plan.expect_kind = ExpectAny;
+    run_sector(plan, 1.0 / nrc_afe::gain(8'(preset)));
+    check_updates(plan, 256 * preset, TermHigh, $sformatf("upward from VGA %0d", preset));
+
+    // A reaches 0xFFFF in a good sector at the full code
+    select_loop_zone(DownZone);
+    env.reg_write(nrc_off_ctrl(), agc_ctrl());
+    plan = random_sector(random_offset(0.004), sector_bits);
+    run_sector(plan, 1.0 / nrc_afe::gain(8'(FullVga)));
+    check_updates(plan, 256 * FullVga, TermHigh, "upward at the full code");
+
+    // The flag is set and the zone is unchanged, so the next start keeps A.
+    set_tone(DownZone, 0);
+    env.reg_write(nrc_off_zone_target(DownZone), 0);
+    preset_on_read = 1'b0;
+    env.reg_write(nrc_off_ctrl(), agc_ctrl());
+    env.reg_read(nrc_off_status(), status);
+    if (!status[nrc_status_freq_valid_shift()])
+      fail_test("no frequency-valid flag after the good sector at the full code");
+    plan = random_sector(random_offset(0.004), sector_bits);
+    plan.expect_kind = ExpectAny;
+    run_sector(plan, 1.0 / nrc_afe::gain(8'(FullVga)));
+    check_updates(plan, 'hFFFF, TermLow, "downward from 0xFFFF");
+  endtask
+
+endclass
+
+// =============================================================================
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_acq_test(string name);
@@ -870,6 +1177,9 @@ function automatic nrc_test_base create_acq_test(string name);
   nrc_test_split_edges         split_edges;
   nrc_test_sync_miss_late_fall sync_miss_late_fall;
   nrc_test_load_survey         load_survey;
+  nrc_test_zone_write_next_sector zone_write_next_sector;
+  nrc_test_vga_agc_off_zone_write vga_agc_off_zone_write;
+  nrc_test_tone_update_saturation tone_update_saturation;
   case (name)
     "gate_sweep": begin
       gate_sweep = new();
@@ -906,6 +1216,18 @@ function automatic nrc_test_base create_acq_test(string name);
     "load_survey": begin
       load_survey = new();
       return load_survey;
+    end
+    "zone_write_next_sector": begin
+      zone_write_next_sector = new();
+      return zone_write_next_sector;
+    end
+    "vga_agc_off_zone_write": begin
+      vga_agc_off_zone_write = new();
+      return vga_agc_off_zone_write;
+    end
+    "tone_update_saturation": begin
+      tone_update_saturation = new();
+      return tone_update_saturation;
     end
     default: begin
       nrc_test_base test = create_servo_test(name);

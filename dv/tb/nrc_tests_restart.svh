@@ -418,14 +418,215 @@ class nrc_test_gate_restart_sweep extends nrc_acq_test;
 endclass
 
 // =============================================================================
+// Start hold after one write near the read-gate rise
+// =============================================================================
+// With pclk_i on the edges of clk_i, a step of one word in the start of an
+// access moves the edge where the write lands by one edge. Each step starts
+// from a core reset, so vga_code_o shows 128 until the start of the gate
+// loads the preset of its zone. With AGC_GAIN zero and the read gate over a
+// quiet medium nothing else moves A, so the start word is the edge at which
+// the code leaves 128, less two.
+class nrc_test_zone_write_hold extends nrc_test_base;
+
+  localparam int FirstZone  = 3;
+  localparam int SecondZone = 9;
+  localparam int FirstVga   = 90;
+  localparam int SecondVga  = 170;
+  localparam int FieldVga   = 110;
+  localparam int EarlyStep  = -14;
+  localparam int LateStep   = 2;
+  localparam int GateWords  = 40;
+  localparam int StartHold  = 3;
+
+  // written register per sweep, with its values before and after
+  string                     field_names   [5] = '{
+      "CTRL.ZONE", "ZONE_CFG VGA", "PHASE_PRESET", "SECTOR_BITS", "SPLIT_BITS"
+  };
+  int unsigned               phase_before      = 'h1000;
+  int unsigned               phase_after       = 'h9000;
+  int unsigned               length_before     = 4096;
+  int unsigned               length_after      = 2048;
+  int unsigned               split_after       = 1024;
+
+  // outcome per sweep and step: start word less the rise, and its code
+  int                        start_offset  [5] [int];
+  int                        start_code    [5] [int];
+
+  function logic [31:0] agc_ctrl(int z);
+    zone = z;
+    return ctrl_word() | (32'd1 << nrc_ctrl_agc_en_shift());
+  endfunction
+
+  task fresh_reset();
+    env.wait_quiet();
+    env.core_reset_assert();
+    env.wait_words(4);
+    plans.delete();
+    packets_checked = 0;
+    env.scoreboard.packets.delete();
+    env.core_reset_release();
+    env.wait_apb_ready();
+    clear_vga_trace();
+  endtask
+
+  task program_step();
+    reset_zone_setup();
+    program_sync();
+    zone_setup[FirstZone].vga  = FirstVga;
+    zone_setup[SecondZone].vga = SecondVga;
+    env.reg_write(nrc_off_zone_cfg(FirstZone), zone_cfg_word(FirstZone));
+    env.reg_write(nrc_off_zone_cfg(SecondZone), zone_cfg_word(SecondZone));
+    env.reg_write(nrc_off_phase_preset(), phase_before);
+    env.reg_write(nrc_off_sector_bits(), length_before);
+    env.reg_write(nrc_off_split_bits(), 0);
+    env.reg_write(nrc_off_agc_gain(), 0);
+    env.reg_write(nrc_off_ctrl(), agc_ctrl(FirstZone));
+    samples_per_bit     = zone_samples_per_bit(FirstZone);
+    env.scoreboard.zone = FirstZone;
+  endtask
+
+  function void write_of(int field, output int unsigned addr, output logic [31:0] value);
+    case (field)
+      0: begin
+        addr  = nrc_off_ctrl();
+        value = agc_ctrl(SecondZone);
+      end
+      1: begin
+        zone_setup[FirstZone].vga = FieldVga;
+        addr  = nrc_off_zone_cfg(FirstZone);
+        value = zone_cfg_word(FirstZone);
+      end
+      2: begin
+        addr  = nrc_off_phase_preset();
+        value = phase_after;
+      end
+      3: begin
+        addr  = nrc_off_sector_bits();
+        value = length_after;
+      end
+      default: begin
+        addr  = nrc_off_split_bits();
+        value = split_after;
+      end
+    endcase
+  endfunction
+
+  // One gate over a quiet medium with the write started at edge rise + step.
+  // The model takes the write when the access completes, which changes
+  // nothing it predicts, because the gate ends inside the sync window and
+  // every start gives one empty READ_EARLY beat.
+  task run_step(int field, int step);
+    nrc_sector_plan        plan;
+    int unsigned           addr;
+    logic           [31:0] value;
+    logic           [31:0] unused;
+    bit                    err;
+    longint                shown = -1;
+
+    fresh_reset();
+    program_step();
+    plan = empty_gate(ExpectReadEarly, GateWords);
+    write_of(field, addr, value);
+
+    while (env.word < plan.gate_rise + step) env.wait_words(1);
+    if (env.word != plan.gate_rise + step)
+      fail_test($sformatf("%s: access due at edge %0d, now %0d", field_names[field],
+                          plan.gate_rise + step, env.word));
+    env.apb.transfer(1'b1, 12'(addr), value, 4'hF, unused, err, 1'b1);
+    if (err) fail_test($sformatf("%s: write refused", field_names[field]));
+    env.model.reg_write(addr, value);
+    if (addr == nrc_off_ctrl()) env.note_zone(SecondZone);
+    finish_plans();
+
+    for (longint e = plan.gate_rise - 16; e <= plan.gate_end; e++) begin
+      if (!vga_port.exists(e)) fail_test($sformatf("no VGA code traced for edge %0d", e));
+      if (vga_port[e] != 8'd128) begin
+        shown = e;
+        break;
+      end
+    end
+    if (shown < 0) fail_test($sformatf("%s, step %0d: no start seen", field_names[field], step));
+    start_offset[field][step] = int'(shown - 2 - plan.gate_rise);
+    start_code[field][step]   = vga_port[shown];
+    $display("zone_write_hold: %s, access at rise %0d, start at rise + %0d with code %0d",
+             field_names[field], step, start_offset[field][step], start_code[field][step]);
+  endtask
+
+  function string outcome_list(int field);
+    string line = "";
+    for (int step = EarlyStep; step <= LateStep; step++)
+      line = {line, $sformatf(" %0d:%0d/%0d", step, start_offset[field][step],
+                              start_code[field][step])};
+    return line;
+  endfunction
+
+  // Early steps start on the rise with the new value, exactly three
+  // consecutive steps hold the start to rise + 1, + 2 and + 3 with the new
+  // value, and later steps start on the rise with the old value. This puts
+  // the effect of every write at one landing edge. Returns the first held
+  // step.
+  function int check_sweep(int field, int old_code, int new_code);
+    string name = field_names[field];
+    int    held[$];
+    for (int step = EarlyStep; step <= LateStep; step++)
+      if (start_offset[field][step] != 0) held.push_back(step);
+    if (held.size() != StartHold || held[$] - held[0] != StartHold - 1)
+      fail_test($sformatf("%s: %0d steps hold the start, expected %0d in a row (step:start/code)%s",
+                          name, held.size(), StartHold, outcome_list(field)));
+    if (held[0] == EarlyStep || held[$] == LateStep)
+      fail_test($sformatf("%s: the sweep does not reach both sides of the hold%s", name,
+                          outcome_list(field)));
+    for (int step = EarlyStep; step <= LateStep; step++) begin
+      int index    = step - held[0];
+      int expected = (index >= 0 && index < StartHold) ? index + 1 : 0;
+      int code     = (step <= held[$]) ? new_code : old_code;
+      if (start_offset[field][step] != expected || start_code[field][step] != code)
+        fail_test($sformatf("%s, step %0d: start at rise + %0d with code %0d, expected + %0d with %0d",
+                            name, step, start_offset[field][step], start_code[field][step],
+                            expected, code));
+    end
+    return held[0];
+  endfunction
+
+  virtual task body();
+    int first_held[5];
+    if (!$test$plusargs("pclk_on_clk")) fail_test("zone_write_hold needs +pclk_on_clk");
+    load_case("eq_pr4_d20.txt");
+    env.source.channel.noise_on = 1'b0;
+    preset_on_read = 1'b1;
+    fork
+      trace_vga();
+    join_none
+
+    foreach (field_names[field])
+      for (int step = EarlyStep; step <= LateStep; step++) run_step(field, step);
+
+    // The specification leaves the landing edge of each register free, so
+    // the sweeps are not compared with each other.
+    first_held[1] = check_sweep(1, FirstVga, FieldVga);
+    for (int field = 2; field < 5; field++) first_held[field] = check_sweep(field, FirstVga, FirstVga);
+    first_held[0] = check_sweep(0, FirstVga, SecondVga);
+    foreach (first_held[field])
+      $display("zone_write_hold: %s holds the start from step %0d to %0d", field_names[field],
+               first_held[field], first_held[field] + StartHold - 1);
+  endtask
+
+endclass
+
+// =============================================================================
 // Selection
 // =============================================================================
 function automatic nrc_test_base create_restart_test(string name);
   nrc_test_gate_restart_sweep gate_restart_sweep;
+  nrc_test_zone_write_hold    zone_write_hold;
   case (name)
     "gate_restart_sweep": begin
       gate_restart_sweep = new();
       return gate_restart_sweep;
+    end
+    "zone_write_hold": begin
+      zone_write_hold = new();
+      return zone_write_hold;
     end
     default: return null;
   endcase

@@ -20,8 +20,13 @@ module tb_top;
     forever #(ClkHalf) clk = ~clk;
   end
 
+  // +pclk_on_clk runs pclk_i on the edges of clk_i, so that a step of one
+  // word in an access start moves its landing edge by exactly one edge.
   initial begin
     pclk = 1'b0;
+    if ($test$plusargs("pclk_on_clk")) begin
+      forever #(ClkHalf) pclk = ~pclk;
+    end
     #(1130ps);
     forever #(PclkHalf) pclk = ~pclk;
   end
