@@ -1085,6 +1085,16 @@ class nrc_test_tone_update_saturation extends nrc_acq_test;
     return ctrl_word() | (32'd1 << nrc_ctrl_agc_en_shift());
   endfunction
 
+  // CTRL is written once, with AGC_EN set, so that A with the AGC off plays
+  // no part here.
+  task select_agc_zone(int z);
+    zone            = z;
+    samples_per_bit = zone_samples_per_bit(z);
+    env.reg_write(nrc_off_lock_thresh(), lock_threshold(z));
+    env.reg_write(nrc_off_ctrl(), agc_ctrl());
+    env.scoreboard.zone = z;
+  endtask
+
   // Codes of the first updates from A as the start leaves it. The last
   // window magnitude must lie within the range that saturates the term.
   task check_updates(nrc_sector_plan plan, int start_gain, int term, string what);
@@ -1113,9 +1123,11 @@ class nrc_test_tone_update_saturation extends nrc_acq_test;
     finish_plans();
   endtask
 
+  // +tone_part=down leaves out the sector from a preset below 128
   virtual task body();
     nrc_sector_plan plan;
     logic    [31:0] status;
+    string          part = "";
     int             preset = nrc_random::range(64, 127);
 
     setup_loops();
@@ -1134,16 +1146,17 @@ class nrc_test_tone_update_saturation extends nrc_acq_test;
     join_none
 
     // upward from the preset, sector left unjudged as the gain jumps in it
-    select_loop_zone(UpZone);
-    env.reg_write(nrc_off_ctrl(), agc_ctrl());
-    plan = random_sector(random_offset(0.004), sector_bits);
-    plan.expect_kind = ExpectAny;
-    run_sector(plan, 1.0 / nrc_afe::gain(8'(preset)));
-    check_updates(plan, 256 * preset, TermHigh, $sformatf("upward from VGA %0d", preset));
+    void'($value$plusargs("tone_part=%s", part));
+    if (part != "down") begin
+      select_agc_zone(UpZone);
+      plan = random_sector(random_offset(0.004), sector_bits);
+      plan.expect_kind = ExpectAny;
+      run_sector(plan, 1.0 / nrc_afe::gain(8'(preset)));
+      check_updates(plan, 256 * preset, TermHigh, $sformatf("upward from VGA %0d", preset));
+    end
 
     // A reaches 0xFFFF in a good sector at the full code
-    select_loop_zone(DownZone);
-    env.reg_write(nrc_off_ctrl(), agc_ctrl());
+    select_agc_zone(DownZone);
     plan = random_sector(random_offset(0.004), sector_bits);
     run_sector(plan, 1.0 / nrc_afe::gain(8'(FullVga)));
     check_updates(plan, 256 * FullVga, TermHigh, "upward at the full code");
