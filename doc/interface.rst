@@ -865,7 +865,7 @@ packet completes when the framer hands on its last beat, which can be up to
 attempt's end may see the flag before or after that packet's update. A start
 without the flag, or with ``CTRL.PRESET_ON_READ``, loads the zone step
 (``B = S_z``, ``F = 0``) and the zone's VGA preset. A start with the flag
-keeps ``B``, ``F`` and ``A``, and its load decides between the held and the
+keeps ``B``, ``F`` and, with AGC enabled, ``A``, and its load decides between the held and the
 measured frequency (section `Load`_). Every resume after a wedge keeps
 ``B``, ``F`` and ``A`` and loads the phase only.
 
