@@ -362,8 +362,13 @@ pnr_acq_slot      := $(pnr_acq)
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report
 
+# Units with more ports than a 40 % core has pin places get a larger core
+pnr_util_acq_slot  := 18
+pnr_util_acq_front := 18
+
 pnr-%:
-	STAGE=layout WORK=$(PNR_WORK)/nrc_$* bash syn/synth.sh nrc_$* $(pnr_$*)
+	STAGE=layout WORK=$(PNR_WORK)/nrc_$* CORE_UTILIZATION=$(or $(pnr_util_$*),40) \
+	    bash syn/synth.sh nrc_$* $(pnr_$*)
 
 pnr-report:
 	$(PYTHON) syn/pnr_report.py $(foreach unit,$(PNR_UNITS),nrc_$(unit)=$(PNR_WORK)/nrc_$(unit))

@@ -1435,8 +1435,16 @@ class nrc_test_loop_saturation extends nrc_loop_test;
     if (saturated == 0) fail_test("gain error: no decision-directed term left 16 bits");
     if (code_low == code_high) fail_test("gain error: vga_code_o never moved");
 
+    // With AGC off the code holds until a start loads the zone's VGA field,
+    // so a short attempt brings it back to 128 before the next part
     env.reg_write(nrc_off_ctrl(), ctrl_with_agc(1'b0));
     write_zone_vga(test_zone, 128);
+    env.wait_words(8);
+    void'(empty_gate(ExpectAny, 16));
+    finish_plans();
+    if (env.vif.vga_code !== 8'd128)
+      fail_test($sformatf("gain error: vga_code_o is %0d after the reload, not 128",
+                          env.vif.vga_code));
   endtask
 
   // ===========================================================================
