@@ -539,6 +539,7 @@ class nrc_test_base;
   task program_loops();
     preset_mode = 1'b0;
     loop_zone_setup();
+    void'($value$plusargs("acq_bits=%d", acq_bits));
     env.reg_write(nrc_off_acq_bits(), acq_bits);
     env.reg_write(nrc_off_pre_timeout(), pre_timeout);
     env.reg_write(nrc_off_lock_words(), lock_words);

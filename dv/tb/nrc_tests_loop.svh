@@ -614,6 +614,18 @@ class nrc_test_uc1_random extends nrc_loop_test;
     real       tail_snr = 0.0;
     int        tail_last = 0;
     int        tail_other = 0;
+    int        fixed_zone = -1;
+    real       fixed_offset;
+    real       fixed_gate;
+    bit        offset_given;
+    bit        gate_given;
+
+    // one zone, offset (%) and gate (bits) for every sector, for a case
+    // found by a random run
+    void'($value$plusargs("uc1_zone=%d", fixed_zone));
+    offset_given = $value$plusargs("uc1_offset=%f", fixed_offset);
+    gate_given = $value$plusargs("uc1_gate=%f", fixed_gate);
+    if (fixed_zone >= Zones) fail_test($sformatf("+uc1_zone=%0d out of range", fixed_zone));
 
     void'($value$plusargs("sectors=%d", sectors));
     void'($value$plusargs("trace_sector=%d", trace));
@@ -625,6 +637,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
     for (int z = 0; z < Zones; z++) order.push_back(z);
     order.shuffle();
     while (order.size() < sectors) order.push_back(nrc_random::range(0, Zones - 1));
+    if (fixed_zone >= 0) foreach (order[i]) order[i] = fixed_zone;
 
     // A zone keeps its frequency offset while it is read, as a spindle would.
     for (int i = 0; i < sectors; i++) begin
@@ -636,9 +649,9 @@ class nrc_test_uc1_random extends nrc_loop_test;
       program_sync();
       if (i == 0 || order[i] != zone) begin
         select_loop_zone(order[i]);
-        offset = random_offset(0.004);
+        offset = offset_given ? fixed_offset / 100.0 : random_offset(0.004);
       end
-      plan = loop_plan(ExpectGood, offset, random_offset(8.0));
+      plan = loop_plan(ExpectGood, offset, gate_given ? fixed_gate : random_offset(8.0));
       plan.writer = sector_writer(sector_bits);
 
       // noise raised over the last 64 data bits and the pad
