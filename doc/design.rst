@@ -296,8 +296,8 @@ windows carried the noise. The worst frequency error of a load at 20 dB is
 to hold lock there. With ``make accept-uc1`` the failed sectors fall from 8
 to 3 (seed 1) and from 6 to 1 (seed 2).
 
-Acquisition failures at 20 dB
------------------------------
+Acquisition failures
+--------------------
 
 The failed attempts of ``acq_stats +seed=1 +acq_count=256`` at 20 dB in
 zone 0 are classified in the following table, before and after the two
@@ -356,6 +356,43 @@ windows by PRE_THRESH at 0.8 of the preamble magnitude. With PRE_THRESH at
 run loads before the mark, and 79 of 256 fail, all after their load. A
 lower threshold lets more partial first windows into a run, and the
 first-window tests leave most of them out of the fit.
+
+At 26 dB the one sector of ``make accept-uc1`` (seed 1) that failed with the
+previous zone-1 settings (WIN_COUNT 8, DELAY 2) was written 0.382 % slow,
+with the gate 2.5 bits ahead of the preamble. Its first window began 1.8
+bits into the preamble. That window lay 0.002 cycle above the line through
+windows 1 to 6 and was 7 % stronger than their mean, so both tests kept it,
+as they should. The window angles were 0, -778, -474, -1150, -1138, -1936,
+-2270 and -2750 in units of 2^-16 cycle, with magnitudes of 49,102 to
+54,784. Angle noise tilted the fitted slope to -370 a window against the
+-533 of the written rate, an error of 2.6 times the rms spread of zone-1
+loads. The load therefore left -0.117 % and -0.098 bit. In Acquire the
+proportional term held the phase between -0.15 and -0.24 bit, where the
+mean phase term of a word is only a fifth of its linear value, so the
+integrator removed only a third of the error in 256 bits. The tracking set
+halves the proportional gain, and the remaining 0.075 % pushed the phase
+past the S-curve. The sector slipped at data bit 932 and made 988 bit errors
+from data bit 51 on.
+
+A gate 4 bits ahead of the preamble in zone 1 starts the first window 0.5
+sample after the first preamble bit. That window then holds the build-up of
+the tone but no sample from before the preamble. Over 2,000 such sectors
+written 0.205 % slow its angle lay on average 0.005 cycle below the line
+through the later windows (0.008 cycle rms), and its magnitude 1.6 % above
+their mean. Neither test leaves out a window below the line, and they left
+out 6 of the 2,000. The kept window biases the load by -0.019 % at a spread
+of 0.044 % rms. Leaving it out removes the bias but widens the spread to
+0.053 %, and doubles the loads beyond 0.12 % (42 against 19), so the tests
+are not the lever. Eight of the 2,000 sectors failed. Seven of them
+followed loads of -0.090 to -0.150 % and lost the phase within the first
+650 data bits, and one made a single noise error at a phase error of 0.016
+bit. The loop therefore pulls in about 0.09 to 0.12 % at 26 dB in
+this direction, well short of the 0.165 % of the noise-free design. With
+``+acq_bits=768`` the 600 sectors of the same case with the gate 6 bits
+ahead fail as before (the same 6 of 600), so a longer Acquire does not help
+either. What is left is the spread of the load,
+which is largest in the zones whose fit spans the fewest bits (section
+`Window counts`_).
 
 Framer
 ------
@@ -1207,11 +1244,11 @@ Window counts
 
 The preamble load leaves a frequency error that is largest in zone 0, where
 six windows of 16 samples span only 48 bits. The reset values therefore fit
-over more windows in the low zones (WIN_COUNT 10 in zone 0, 8 in zones 1 to
-4 and 7 in zones 5 to 9), as many as keep the load ahead of preamble bit 120
-with the gate 8 bits into the preamble. The load errors and acquisition
-failures measured with the previous gains at 256 attempts a point are listed
-in the following table.
+over more windows in the low zones (WIN_COUNT 10 in zones 0 and 1, 9 in
+zone 2, 8 in zones 3 and 4 and 7 in zones 5 to 9), as many as keep the load
+ahead of preamble bit 120 with the gate 8 bits into the preamble. The load
+errors and acquisition failures measured with the previous gains at 256
+attempts a point are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1261,6 +1298,70 @@ ahead of the preamble widens the frequency error of a zone-0 load to 0.072 to
 placements, and most failed sectors of long ``uc1_random`` runs have such a
 gate. A PRE_THRESH of 0.9 of the full-window magnitude in place of 0.8 does
 not remove it.
+
+Zones 1 and 2 fitted eight windows, over 68 and 72 bits, the shortest spans
+of the table. Over 5,000 random sectors of ``uc1_random`` at 26 dB the zone-1
+loads had the widest spread (0.045 % rms), and zones 2, 6 and 10 followed at
+0.041 to 0.042 %, against 0.028 to 0.038 % in the other zones. Zones 1 and 2
+now fit 10 and 9 windows, over 85 and 81 bits. Their DELAY of 6 moves the
+load word back by the four and two words that the extra windows take, so
+the load stays at the same preamble bit (119.5 in zone 1 with the gate 8
+bits into the preamble), and the worst-bit latency of the two zones rises
+to 64 and 63 words. Single sectors written 0.205 % slow at 26 dB
+(``uc1_random +sectors=1 +uc1_zone=z +uc1_offset=-0.205 +uc1_gate=g``, one
+seed a sector) gave the results in the following table before and after the
+change. Each zone-1 count with the gate ahead of the preamble, before and
+after, includes one noise error at a small phase error that its seed makes
+with either table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 22 22 11 11
+
+   * - Zone
+     - Gate (bits)
+     - Sectors
+     - Frequency error before (% mean, rms)
+     - Frequency error after (% mean, rms)
+     - Failed before
+     - Failed after
+   * - 1
+     - -4
+     - 2,000
+     - -0.020, 0.044
+     - -0.014, 0.032
+     - 8
+     - 2
+   * - 1
+     - -6
+     - 600
+     - 0.003, 0.060
+     - 0.000, 0.040
+     - 6
+     - 1
+   * - 1
+     - 4
+     - 600
+     - -0.002, 0.045
+     - -0.002, 0.032
+     - 1
+     - 0
+   * - 2
+     - -6
+     - 600
+     - 0.030, 0.067
+     - 0.021, 0.054
+     - 4
+     - 0
+
+Over 8,000 random sectors of ``make accept-uc1`` (seeds 1 to 8) the
+previous table failed 4 and the new one fails 2. The two left, both on seed
+8, lie in zones the change does not touch. A zone-0 sector whose gate rose
+1.5 bits into the preamble loaded -0.145 % and slipped at data bit 493, and
+a zone-6 sector whose gate rose 6.9 bits ahead loaded +0.161 % and slipped
+at data bit 461. Zones 6 and 10
+could each take one more window within the latency bound (with DELAY 9 and
+12), which has not been measured. Zone 0 is at the bound.
 
 Synthesis
 =========

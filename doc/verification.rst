@@ -146,7 +146,10 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Sectors in every zone, bits exact, latency on every bit
      - ``tb_top preset_zones`` (preset phase), ``tb_top uc1_random``
        (acquisition over zones, offsets and phases), ``make accept-uc1``
-       (1,000 sectors, failures listed in the README)
+       (1,000 sectors, failures listed in the README), ``tb_top uc1_random
+       233`` (one zone-1 sector 0.205 % slow with the gate 4 bits ahead of
+       the preamble, pinned by ``+uc1_zone``, ``+uc1_offset`` and
+       ``+uc1_gate``)
    * - Use case one with the PR4 target and taps at 30 dB, with the zone
        table at its reset values
      - ``tb_top uc1_pr4`` (32 sectors over every zone)
