@@ -1359,7 +1359,11 @@ previous table failed 4 and the new one fails 2. The two left, both on seed
 8, lie in zones the change does not touch. A zone-0 sector whose gate rose
 1.5 bits into the preamble loaded -0.145 % and slipped at data bit 493, and
 a zone-6 sector whose gate rose 6.9 bits ahead loaded +0.161 % and slipped
-at data bit 461. Zones 6 and 10
+at data bit 461. The first window of the zone-6 sector held 2 samples from
+before the preamble. It lay 0.019 cycle above the line through windows 1 to
+5, beyond the angle limit, but was 6 % stronger than their mean, so the
+angle test kept it. A fit of windows 1 to 6 would have left about 0.06 %.
+Zones 6 and 10
 could each take one more window within the latency bound (with DELAY 9 and
 12), which has not been measured. Zone 0 is at the bound.
 
