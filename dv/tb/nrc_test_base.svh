@@ -243,12 +243,12 @@ class nrc_test_base;
 
   // per-zone reset table of the specification
   static function int unsigned reset_delay(int z);
-    int unsigned delays[Zones] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+    int unsigned delays[Zones] = '{5, 6, 6, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
     return delays[z];
   endfunction
 
   static function int unsigned reset_win_count(int z);
-    int unsigned counts[Zones] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+    int unsigned counts[Zones] = '{10, 10, 9, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
     return counts[z];
   endfunction
 
@@ -539,6 +539,7 @@ class nrc_test_base;
   task program_loops();
     preset_mode = 1'b0;
     loop_zone_setup();
+    void'($value$plusargs("acq_bits=%d", acq_bits));
     env.reg_write(nrc_off_acq_bits(), acq_bits);
     env.reg_write(nrc_off_pre_timeout(), pre_timeout);
     env.reg_write(nrc_off_lock_words(), lock_words);
