@@ -1054,7 +1054,9 @@ edge is used by the attempt. The three-word hold after a change of the zone,
 its fields or PHASE_PRESET gives the preset phase and the correlator
 settings time to be formed from the new values. The end of ``rst_ni``
 counts as such a change, so no attempt starts on word 0 or word 1. A change
-is a write that alters a field's value. The formatter must write these
+is a write that alters a field's value. Accesses to any of these fields
+that start on the same ``pclk_i`` edge are applied at the same ``clk_i``
+edge. The formatter must write these
 fields at least three words before the read gate rises, because a start
 held by a later write moves the load later in the preamble, and such a
 start has no load deadline.

@@ -601,14 +601,19 @@ class nrc_test_zone_write_hold extends nrc_test_base;
     foreach (field_names[field])
       for (int step = EarlyStep; step <= LateStep; step++) run_step(field, step);
 
-    // The specification leaves the landing edge of each register free, so
-    // the sweeps are not compared with each other.
+    // Every hold field is applied at the same edge for one access start, so
+    // all sweeps hold the start from the same step
     first_held[1] = check_sweep(1, FirstVga, FieldVga);
     for (int field = 2; field < 5; field++) first_held[field] = check_sweep(field, FirstVga, FirstVga);
     first_held[0] = check_sweep(0, FirstVga, SecondVga);
     foreach (first_held[field])
       $display("zone_write_hold: %s holds the start from step %0d to %0d", field_names[field],
                first_held[field], first_held[field] + StartHold - 1);
+    foreach (first_held[field])
+      if (first_held[field] != first_held[0])
+        fail_test($sformatf("%s holds the start from step %0d, %s from step %0d",
+                            field_names[field], first_held[field], field_names[0],
+                            first_held[0]));
   endtask
 
 endclass
