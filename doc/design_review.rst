@@ -342,9 +342,9 @@ following table.
      - Fixed in the specification (section Starts and the held frequency)
        and the design. A packet sets the flag only when no change of
        CTRL.ZONE has been applied since its attempt started.
-     - No test yet. ``zone_write_in_flight`` is needed, which writes CTRL.ZONE
-       during a good zone-0 sector and after its gate fall and checks that
-       a zone-15 sector 100 words later loads the zone step and is read.
+     - ``zone_write_next_sector`` writes CTRL.ZONE during a good zone-0
+       sector, and after its packet, and reads a zone-15 sector 100 words
+       after the gate fall
    * - 28
      - The per-zone reset values still hold gains of the unsigned exponents
        (ZONE_ACQ0 0x00FF00FF, KI 255), so the signed exponents change
@@ -399,6 +399,6 @@ following table.
        the design. The code is always the upper byte of the gain integrator,
        and while AGC is disabled every start loads it from its zone's VGA
        field and it holds between starts.
-     - No test yet. ``zone_write_agc_off`` is needed, which writes CTRL.ZONE in the
-       data of a sector with AGC off and different VGA presets and checks
-       ``vga_code_o`` and the sector.
+     - ``vga_agc_off_zone_write`` writes CTRL.ZONE in the data of a sector
+       with AGC off and different VGA presets, and checks ``vga_code_o``
+       edge by edge against the model and every bit of the sector
