@@ -125,6 +125,17 @@ foreach group $groups {
 }
 puts $summary ""
 
+# Crossing paths are bounded by set_max_delay in the SDC and shown apart
+if {[llength [get_clocks -quiet pclk_i]] > 0} {
+  puts $summary "Clock crossings at the WC corner, worst path of each direction"
+  puts $summary $heading
+  foreach {name from to} {pclk->clk pclk_i clk_i clk->pclk clk_i pclk_i} {
+    puts $summary [worst_path_row $name -path_delay max -corner WC \
+      -from [get_clocks $from] -to [get_clocks $to]]
+  }
+  puts $summary ""
+}
+
 puts $summary "Hold, worst path of each corner"
 puts $summary $heading
 foreach corner {WC BC} {
