@@ -435,13 +435,16 @@ class nrc_test_rst_mid_traffic extends nrc_test_base;
     bit           err;
     int           polls = 0;
     bit           watched = 1'b0;
+    longint       first_beat;
 
     env.wait_quiet();
     program_datapath();
     program_zone(0);
     write_zone_vga(0, 129 + phase);
+    // The code follows the new VGA field only from this sector's start on
+    first_beat = env.scoreboard.beats_compared;
     void'(good_sector());
-    while (env.scoreboard.beats_compared < 20) env.wait_words(1);
+    while (env.scoreboard.beats_compared < first_beat + 20) env.wait_words(1);
 
     @(posedge env.vif.pclk);
     #(phase * pclk_period / 8);
