@@ -380,22 +380,19 @@ run loads before the mark, and 79 of 256 fail, all after their load. A
 lower threshold lets more partial first windows into a run, and the
 first-window tests leave most of them out of the fit.
 
-At 26 dB the one sector of ``make accept-uc1`` (seed 1) that failed with the
-previous zone-1 settings (WIN_COUNT 8, DELAY 2) was written 0.382 % slow,
-with the gate 2.5 bits ahead of the preamble. Its first window began 1.8
-bits into the preamble. That window lay 0.002 cycle above the line through
-windows 1 to 6 and was 7 % stronger than their mean, so both tests kept it,
-as they should. The window angles were 0, -778, -474, -1150, -1138, -1936,
--2270 and -2750 in units of 2^-16 cycle, with magnitudes of 49,102 to
-54,784. Angle noise tilted the fitted slope to -370 a window against the
--533 of the written rate, an error of 2.6 times the rms spread of zone-1
-loads. The load therefore left -0.117 % and -0.098 bit. In Acquire the
-proportional term held the phase between -0.15 and -0.24 bit, where the
-mean phase term of a word is only a fifth of its linear value, so the
-integrator removed only a third of the error in 256 bits. The tracking set
-halves the proportional gain, and the remaining 0.075 % pushed the phase
-past the S-curve. The sector slipped at data bit 932 and made 988 bit errors
-from data bit 51 on.
+At 26 dB a load fails when its frequency error lies in the tail of the
+spread. A zone-1 sector written 0.382 % slow, with the gate 2.5 bits ahead of
+the preamble and eight windows in the fit, shows the mechanism. Its first
+window began 1.8 bits into the preamble, lay 0.002 cycle above the line
+through windows 1 to 6 and was 7 % stronger than their mean, so both tests
+kept it, as they should. Angle noise alone tilted the fitted slope to -370
+against the -533 of the written rate (units of 2^-16 cycle a window), 2.6
+times the rms spread of zone-1 loads, and the load left -0.117 % and
+-0.098 bit. In Acquire the proportional term held the phase between -0.15
+and -0.24 bit, where the mean phase term of a word is only a fifth of its
+linear value, so the integrator removed only a third of the error in 256
+bits. The tracking set halves the proportional gain, and the remaining
+0.075 % pushed the phase past the S-curve at data bit 932.
 
 A gate 4 bits ahead of the preamble in zone 1 starts the first window 0.5
 sample after the first preamble bit. That window then holds the build-up of
@@ -1323,20 +1320,20 @@ placements, and most failed sectors of long ``uc1_random`` runs have such a
 gate. A PRE_THRESH of 0.9 of the full-window magnitude in place of 0.8 does
 not remove it.
 
-Zones 1 and 2 fitted eight windows, over 68 and 72 bits, the shortest spans
-of the table. Over 5,000 random sectors of ``uc1_random`` at 26 dB the zone-1
-loads had the widest spread (0.045 % rms), and zones 2, 6 and 10 followed at
-0.041 to 0.042 %, against 0.028 to 0.038 % in the other zones. Zones 1 and 2
-now fit 10 and 9 windows, over 85 and 81 bits. Their DELAY of 6 moves the
-load word back by the four and two words that the extra windows take, so
-the load stays at the same preamble bit (119.5 in zone 1 with the gate 8
-bits into the preamble), and the worst-bit latency of the two zones rises
-to 64 and 63 words. Single sectors written 0.205 % slow at 26 dB
-(``uc1_random +sectors=1 +uc1_zone=z +uc1_offset=-0.205 +uc1_gate=g``, one
-seed a sector) gave the results in the following table before and after the
-change. Each zone-1 count with the gate ahead of the preamble, before and
-after, includes one noise error at a small phase error that its seed makes
-with either table.
+With eight windows, zones 1 and 2 fit over 68 and 72 bits, the shortest
+spans of the table. Over 5,000 random sectors of ``uc1_random`` at 26 dB the
+zone-1 loads then have the widest spread (0.045 % rms), and zones 2, 6 and
+10 follow at 0.041 to 0.042 %, against 0.028 to 0.038 % in the other zones.
+Zones 1 and 2 therefore fit 10 and 9 windows, over 85 and 81 bits. Their
+DELAY of 6 moves the load word back by the four and two words that the
+extra windows take, so the load stays at the same preamble bit (119.5 in
+zone 1 with the gate 8 bits into the preamble), and the worst-bit latency
+of the two zones is 64 and 63 words. Single sectors written 0.205 % slow at
+26 dB (``uc1_random +sectors=1 +uc1_zone=z +uc1_offset=-0.205
++uc1_gate=g``, one seed a sector) give the results in the following table
+with eight windows and with the reset counts. Each zone-1 count with the
+gate ahead of the preamble includes one noise error at a small phase error
+that its seed makes with either count.
 
 .. list-table::
    :header-rows: 1
@@ -1345,10 +1342,10 @@ with either table.
    * - Zone
      - Gate (bits)
      - Sectors
-     - Frequency error before (% mean, rms)
-     - Frequency error after (% mean, rms)
-     - Failed before
-     - Failed after
+     - Frequency error, 8 windows (% mean, rms)
+     - Frequency error, reset count (% mean, rms)
+     - Failed, 8 windows
+     - Failed, reset count
    * - 1
      - -4
      - 2,000
@@ -1378,9 +1375,9 @@ with either table.
      - 4
      - 0
 
-Over 8,000 random sectors of ``make accept-uc1`` (seeds 1 to 8) the
-previous table failed 4 and the new one fails 2. The two left, both on seed
-8, lie in zones the change does not touch. A zone-0 sector whose gate rose
+Over 8,000 random sectors of ``make accept-uc1`` (seeds 1 to 8) eight
+windows in zones 1 and 2 fail 4 sectors and the reset counts fail 2. The
+two left, both on seed 8, lie in zones whose counts are unchanged. A zone-0 sector whose gate rose
 1.5 bits into the preamble loaded -0.145 % and slipped at data bit 493, and
 a zone-6 sector whose gate rose 6.9 bits ahead loaded +0.161 % and slipped
 at data bit 461. The first window of the zone-6 sector held 2 samples from
