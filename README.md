@@ -115,8 +115,10 @@ The open items are the following.
 | Use case one acceptance | `make accept-uc1` passes on seeds 1 to 7 and fails 2 of 1,000 sectors on seed 8. A zone-0 sector whose load left -0.145 % slips at data bit 493, and a zone-6 sector with the gate 6.9 bits ahead, whose load left +0.161 %, slips at data bit 461. With noise at 26 dB the loop pulls in about 0.09 to 0.15 %, against the 0.135 to 0.165 % of its noise-free design, so a load in the tail of the spread still fails. Zones 1 and 2 now fit more windows, which removed their failures. Zones 6 and 10 could each take one more window within the latency bound, and zone 0 is at the bound |
 | 20 dB operation | With the closed loops at 20 dB the BER is 9 to 92 times the floating-point receiver's and the jitter 0.1 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
-| Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`). Rows 27 and 31 are fixed but have no test yet |
+| Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
+| Start spacing after a dropped resume | When a wedge reaches the slots after the timeout slot of its attempt's last window but the search part sees it before the result, and the wedge lasts at most about five words, the search part still marks a resume, which the slot part ignores. It also restarts the eight-word start spacing, which the specification and the model do not. A read gate that falls and rises again within eight words of that resume word can therefore start one to eight words later than the model says. No test covers it |
+| Specification gaps | Not stated yet: whether a first part that ends at the wedge with a whole sync window and no mark gives SERVO_EARLY or SYNC_MISS (the block and the model give SYNC_MISS), that a sector has one wedge (a second servo-gate rise after the resume ends the attempt in the block and the model), whether an attempt resumes after its packet has already ended SERVO_EARLY (both do), whether a suspended attempt counts as open in STATUS (both count it), whether windows after the find and before the load make tone updates, and which in-flight gain updates count around a write of CTRL.AGC_EN (the block drops every update that lands while it is clear) |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
