@@ -57,7 +57,7 @@ is not needed. CI installs ccache from Debian.
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 31 minutes on eight cores shared with other jobs) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 55 minutes on eight cores shared with layout and synthesis runs) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
@@ -85,7 +85,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | 95.2 % of lines, 95.6 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
+| RTL coverage | 90 % of lines and branches | 97.4 % of lines, 95.9 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
 | Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | +30.7 ps (acquisition correlator), no failing endpoint | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
