@@ -71,7 +71,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 64 words (preset phase, zone 1 at 64), 61 to 64 words (closed loop, zones 0 and 1 at 64) | `make test` (`preset_zones`, `uc1_random`) |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 61 to 64 words (preset phase, zone 1 at 64), 60 to 64 words (closed loop, zones 0 and 1 at 64) | `make test` (`preset_zones`, `uc1_random`) |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14 to 21 words with the reset delays of 5 to 12; above 10 words in every zone | `make test` (`loop_response`) |
 | Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 0 of 1,000 sectors fail on each of seeds 1 to 7, 2 of 1,000 on seed 8 (zones 0 and 6, known issues) | `make accept-uc1` |
