@@ -1411,12 +1411,15 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-The whole design of the landed RTL synthesizes to 434,901 cells with 36,700
-flops and 55,964 um2 of cell area. No setup endpoint fails at the WC corner
-and no hold endpoint at either corner. Timing after synthesis uses ideal
-clocks and no wire load, and the recovery and removal checks of the reset
-pins are left to the layout runs, because the reset nets have no buffer tree
-yet. The worst path of each group is given in the following table.
+The whole design synthesizes to 432,631 cells with 36,704 flops and
+55,745 um2 of cell area, with both clocks at 2.5 ns. Five setup endpoints
+fail at the WC corner, all in the path group of the NCO, and no hold
+endpoint fails at either corner. Timing after synthesis uses ideal clocks
+and no wire load, and the recovery and removal checks of the reset pins are
+left to the layout runs, because the reset nets have no buffer tree yet.
+The clock-crossing paths are bounded to one period of the receiving clock
+by ``set_max_delay -ignore_clock_latency`` and reported apart. The worst
+path of each group is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1425,39 +1428,50 @@ yet. The worst path of each group is given in the following table.
    * - Group
      - Setup slack (ps)
      - Worst path
-   * - ``u_acq``
-     - +30.7
-     - Correlator image word to the cleaned window sum
    * - ``u_nco``
-     - +32.2
-     - Register-file configuration to the bit count
-   * - ``clk_i`` (other units)
-     - +131.2
-     - Register-file configuration to the loop-filter step
+     - -43.0
+     - The acquisition front's attempt-in-flight head through the start decision and the NCO positions to the bit count, 53 cells deep, 5 failing endpoints
+   * - ``clk_i (other units)``
+     - +5.2
+     - Within the servo estimator's CORDIC
+   * - ``u_acq``
+     - +16.3
+     - Correlator image sum to the cleaned window sum
    * - ``u_interp``
-     - +280.2
-     - Register-file configuration to the interpolator pair sums
+     - +243.3
+     - Acquisition front's attempt-in-flight head to the interpolator pair sums
    * - ``u_det``
-     - +411.2
-     - Within an engine's result register
+     - +406.4
+     - Engine joint sums to another engine's result register
    * - ``u_frontend``
-     - +589.4
+     - +500.4
      - DC estimate update
    * - ``u_framer``
-     - +601.9
+     - +584.3
      - Bit count to the beat queue
    * - ``u_equalizer``
-     - +635.0
+     - +620.4
      - Pair sums to the equalizer output
    * - ``u_regfile``
-     - +959.5
+     - +946.6
      - Framer pointer to the interrupt flags
    * - ``u_skid``
-     - +1,088.5
+     - +1,100.0
      - TREADY to the beat queue
+   * - pclk_i to clk_i
+     - +1,353.1
+     - Bridge address through the register file's write decode and zone select to the configuration register, against the 2,500 ps bound
+   * - clk_i to pclk_i
+     - +2,222.9
+     - Bridge response to PRDATA, against the 2,500 ps bound
    * - Hold, BC corner
      - +28.3
      - Within the correlator CORDIC
+
+The failing path of the NCO group is 75 ps longer than the worst path of
+that group before the sequencer changes, and it is not fixed in this
+release. The register-file read and write paths meet inside the whole
+design with the new crossing bounds.
 
 The paths that fail in the unit runs of the acquisition unit, the timing
 loop and the register file start or end at unit ports whose budgets do not
