@@ -1468,10 +1468,9 @@ path of each group is given in the following table.
      - +28.3
      - Within the correlator CORDIC
 
-The failing path of the NCO group is 75 ps longer than the worst path of
-that group before the sequencer changes, and it is not fixed in this
-release. The register-file read and write paths meet inside the whole
-design with the new crossing bounds.
+The failing path of the NCO group is not fixed and is listed among the
+known issues. The register-file read and write paths meet inside the whole
+design with the crossing bounds.
 
 The paths that fail in the unit runs of the acquisition unit, the timing
 loop and the register file start or end at unit ports whose budgets do not
