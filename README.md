@@ -87,9 +87,9 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 97.4 % of lines, 95.9 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
-| Whole design, setup slack at 2.5 ns, WC corner, before placement | 0 ps or more | +30.7 ps (acquisition correlator), no failing endpoint | `make synth` |
+| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | -43.0 ps on 5 endpoints (acquisition front to the NCO bit count, known issues); every other group meets, the clock crossings by +1,353 ps and +2,223 ps against their one-period bounds | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 434,901 cells, 36,700 flops, 55,964 um2 | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 432,631 cells, 36,704 flops, 55,745 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
@@ -121,6 +121,7 @@ The open items are the following.
 | Specification gaps | Not stated yet: whether a first part that ends at the wedge with a whole sync window and no mark gives SERVO_EARLY or SYNC_MISS (the block and the model give SYNC_MISS), that a sector has one wedge (a second servo-gate rise after the resume ends the attempt in the block and the model), whether an attempt resumes after its packet has already ended SERVO_EARLY (both do), whether a suspended attempt counts as open in STATUS (both count it), whether windows after the find and before the load make tone updates, and which in-flight gain updates count around a write of CTRL.AGC_EN (the block drops every update that lands while it is clear) |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
+| Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
 | Layout | Three units are routed with no violation (`make pnr`). The timing loop and the framer reached the clock tree with positive slack, but their detailed routes did not finish in one attempt. The acquisition unit (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator, the interpolator and the register file were not run |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
