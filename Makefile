@@ -362,9 +362,8 @@ pnr_acq_slot      := $(pnr_acq)
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report
 
-# Units with more ports than a 40 % core has pin places get a larger core
+# A unit with more ports than a 40 % core has pin places gets a larger core
 pnr_util_acq_slot  := 12
-pnr_util_acq_front := 12
 
 pnr-%:
 	STAGE=layout WORK=$(PNR_WORK)/nrc_$* CORE_UTILIZATION=$(or $(pnr_util_$*),40) \

@@ -1705,83 +1705,12 @@ port budgets as the unit synthesis runs, minimum and maximum delays on every
 port, and recovery and removal timed on the built reset tree. The whole
 design is several times the size that this flow routes on one machine, so
 the detector is laid out as one engine. ``make pnr`` lays out the units of
-``PNR_UNITS`` and ``make pnr-report`` reads them. The results are given in
-the following table, with the setup and hold slack the worst over the WC and
-BC corners after routing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 11 9 11 7 9 9 9 17
-
-   * - Unit
-     - Setup WNS (ps)
-     - Setup TNS (ps)
-     - Hold WNS (ps)
-     - DRC
-     - Cells
-     - Core (um2)
-     - Utilization
-     - Result
-   * - ``nrc_det_engine``
-     - +337.4
-     - 0
-     - +27.7
-     - 0
-     - 24,307
-     - 7,423
-     - 41.2 %
-     - Routed, met
-   * - ``nrc_nco``
-     - +114.4
-     - 0
-     - +33.0
-     - 0
-     - 6,252
-     - 1,671
-     - 41.4 %
-     - Routed, met
-   * - ``nrc_frontend``
-     - +600.7
-     - 0
-     - +26.3
-     - 0
-     - 1,860
-     - 449
-     - 48.2 %
-     - Routed, met
-   * - ``nrc_timing_loop``
-     - +84.1 (clock tree)
-     - 0
-     - +20.1 (clock tree)
-     - -
-     - 38,973
-     - -
-     - -
-     - Detailed route killed in its second pass when the machine ran out of
-       memory, one attempt
-   * - ``nrc_framer``
-     - +13.4 (clock tree)
-     - 0
-     - +20.0 (clock tree)
-     - -
-     - 29,570
-     - -
-     - -
-     - Detailed route unfinished (9,304 violations after its first pass), one
-       attempt
-   * - ``nrc_acq``, ``nrc_equalizer``, ``nrc_servo``, ``nrc_interp``,
-       ``nrc_regfile``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - Not run
+``PNR_UNITS`` and ``make pnr-report`` reads them. The figures of each unit
+are given in the layout table of the README. The acquisition slot unit has more
+ports than a 40 % core has pin places, so it is laid out at 12 %.
 
 The routed units took 20 minutes to two hours each on a shared machine, and
-the detailed router needed up to 10 GB for 40,000 cells. The acquisition
+the detailed router needed up to 10 GB for 30,000 to 40,000 cells. The acquisition
 unit and the equalizer are above the size that it routes in that time, and
 they would be laid out by parts (an equalizer lane group, the correlator
 and the fit apart). The synthesized netlist has not been simulated, and no
