@@ -106,9 +106,9 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_apb_bridge` | +973.2 | 0 | +28.5 | 0 | 750 | 184 | 50.7 % | Routed, met, both clocks at 2.5 ns |
 | `nrc_acq_slot` | -163.4 | -5,223.0 | +23.7 | 0 | 6,539 | 4,462 | 16.9 % | Routed. Setup fails only on 358 paths from an input port to an output port, which the two port budgets leave 0.5 ns; one attempt |
 | `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
-| `nrc_framer` | | | | not routed | | | | FRAMER_STATE |
-| `nrc_acq_front` | | | | not routed | | | | ACQ_FRONT_STATE |
-| `nrc_regfile` | | | | not routed | | | | REGFILE_STATE |
+| `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
+| `nrc_acq_front` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route, at -452 ps on paths from input ports to output ports; one attempt |
+| `nrc_regfile` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route, at -310 ps on the read path from its address input to its read-data output, which meets in the whole design; one attempt |
 | `nrc_delay_line`, `nrc_det_merge` | | | | | | | | Stopped in detailed route and global route to free memory for the units above |
 | `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp`, `nrc_det_dispatch`, `nrc_det_postcoder` | | | | | | | | Not run |
 
@@ -130,7 +130,7 @@ The open items are the following.
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Six units are routed with no violation and met (`make pnr`). The acquisition slot unit is routed but misses setup on input-to-output port paths of the unit run. The framer, the acquisition front and the register file were not finished when these figures were taken (table above), the timing loop stopped in an earlier run, and the delay line and the detector merge were stopped. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator, the interpolator, the detector dispatch and the postcoder were not run. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Seven units are routed with no violation and met (`make pnr`). The acquisition slot unit is routed but misses setup on input-to-output port paths of the unit run. The acquisition front and the register file were not finished when these figures were taken (table above), the timing loop stopped in an earlier run, and the delay line and the detector merge were stopped to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator, the interpolator, the detector dispatch and the postcoder were not run. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
