@@ -107,8 +107,8 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_acq_slot` | -163.4 | -5,223.0 | +23.7 | 0 | 6,539 | 4,462 | 16.9 % | Routed. Setup fails only on 358 paths from an input port to an output port, which the two port budgets leave 0.5 ns; one attempt |
 | `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
-| `nrc_acq_front` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route, at -452 ps on paths from input ports to output ports; one attempt |
-| `nrc_regfile` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route, at -310 ps on the read path from its address input to its read-data output, which meets in the whole design; one attempt |
+| `nrc_acq_front` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route at -452 ps, whose worst path runs from the `cfg_i` input port to the `tag_o` output port; one attempt |
+| `nrc_regfile` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route at -310 ps, whose worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port; in the whole design both ends are bridge flops and the path meets; one attempt |
 | `nrc_delay_line`, `nrc_det_merge` | | | | | | | | Stopped in detailed route and global route to free memory for the units above |
 | `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp`, `nrc_det_dispatch`, `nrc_det_postcoder` | | | | | | | | Not run |
 
