@@ -438,7 +438,8 @@ starts (section `Attempts`_). For the start word *w* it takes ``step`` from
 the STEP field of the selected zone, clamped to the range above, and ``P_w =
 (PHASE_PRESET · step) >> 16`` with that clamped step, where PHASE_PRESET is
 the phase in UQ0.16 fractions of a bit. It keeps that step until the next
-load. After reset ``P_0`` is zero and
+load. A switch to preset mode keeps the step the NCO last used until the
+next load. After reset ``P_0`` is zero and
 ``step`` is the STEP field of zone 0. The NCO never stops: with the read gate
 low it flywheels at its held step.
 
@@ -693,14 +694,16 @@ those of the timing loop. The update for the word in slot *t* lands at edge
 *t* + 9 and ``vga_code_o`` carries the upper byte of ``A`` from edge *t* +
 10. In Search each window whose magnitude passes the threshold updates ``A =
 sat_u16(A + sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the twelfth edge
-after the capture edge of the word that holds the window's last sample. A
-start on word *w* that loads the zone step (section `Starts and the held
+after the capture edge of the word that holds the window's last sample.
+Windows after the find make no tone update. A start on word *w* that loads the zone step (section `Starts and the held
 frequency`_) loads ``A = 256·VGA`` from the zone's VGA field at edge *w* + 1. When two
 updates of ``A`` land on one edge, the start's load wins over both others
 and the tone update wins over the decision-directed one, and the losing
 updates are lost. While AGC is disabled every start on word *w* loads
 ``A = 256·VGA`` from its zone's VGA field at edge *w* + 1, and ``A`` holds
-between starts.
+between starts. An update of ``A`` that lands while ``CTRL.AGC_EN`` is clear
+is dropped, and which updates in flight count within a few words of a write
+of AGC_EN is free.
 
 Preamble correlator
 -------------------
@@ -918,7 +921,11 @@ second mark in every zone. A SPLIT_BITS of SECTOR_BITS or more means no
 split. An attempt that ends without a wedge after the first part gives a bad
 packet with the cause of that end. Its TLAST, BAD and CAUSE come on the beat
 of data bit ``SPLIT_BITS - 1`` or on one more beat with TKEEP 0x00, and
-which of the two is free. In preset mode a resume loads nothing, and the NCO
+which of the two is free. A first part that reaches the wedge with its whole
+sync window passed and no mark accepted ends SYNC_MISS. An attempt whose
+packet has already ended SERVO_EARLY still resumes after its wedge. A sector
+has one wedge. A servo-gate rise after the resume ends the attempt. In
+preset mode a resume loads nothing, and the NCO
 keeps its step and phase through the wedge.
 
 The bits of each part are delivered within the latency bound, so the
@@ -1382,7 +1389,8 @@ unmapped.
    * - 0x080
      - STATUS
      - RO
-     - [0] ATTEMPT, an attempt is open at the NCO. [1] PACKET, the framer is
+     - [0] ATTEMPT, an attempt is open at the NCO, also while it is
+       suspended in a wedge. [1] PACKET, the framer is
        inside a packet. [2] HOLD, an overflow end beat is waiting.
        [6:4] ACQ_STATE (0 Idle, 1 Preset, 2 Search, 3 Load, 4 Acquire,
        5 Track, 6 Wedge) of the word the NCO is processing. [7] FREQ_VALID.
