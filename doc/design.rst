@@ -1213,6 +1213,57 @@ The failing cases of the closed-loop tests at 20 dB have these causes:
   sector without error. The PR4 detector is 13 % weaker than the EPR4 one at
   30 dB, which the margins cover.
 
+Limits at 26 dB
+---------------
+
+Over seeds 1 to 16 of ``make accept-uc1`` (16,000 random sectors at 26 dB
+with the reset table) 12 sectors fail. Their causes are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 10 30
+
+   * - Cause
+     - Sectors
+     - Loads (% and bit)
+   * - Slip in Acquire. The phase passes the peak of the S-curve within the
+       first words of Acquire and walks to half a bit before the switch
+     - 3
+     - 0.149 to 0.214, 0.12 to 0.13
+   * - Slip in Track or at the switch. Acquire holds the phase 0.2 to 0.25
+       bit from the sampling point, or holds a residual error with its
+       proportional term, and the tracking set lets it go
+     - 6
+     - 0.103 to 0.177, 0.09 to 0.11
+   * - Two to four bit errors in Acquire at a phase excursion of 0.12 to
+       0.14 bit, no slip
+     - 2
+     - 0.083 to 0.135, 0.03 to 0.08
+   * - Two bit errors in the last four data bits at a phase error of 0.03
+       bit
+     - 1
+     - 0.067, 0.06
+
+The S-curve of the Mueller-Muller detector has little slope beyond about
+0.2 bit at 26 dB. A load that leaves 0.145 % and -0.098 bit in zone 0
+(sector 727 of seed 8) reaches -0.17 bit before the loop answers, nine slots
+after the load word, and Acquire then holds it at -0.2 to -0.25 bit. In
+Track with the frequency set right, the mean word sum at -0.26 bit is about 4,
+against 139 on the linear slope, so nothing pulls the phase back and it
+walks to a slip. A load of that size is therefore lost whatever the loop
+does after the switch, and the spread of the load is the lever.
+
+A frequency handoff at the switch was evaluated, in which the first Track
+word adds to ``F`` the mean proportional term of the last 2^k Acquire words
+in ``F`` units. The mean carries the phase change over those words divided
+by their bits, and in Acquire at 26 dB the phase wanders by 0.1 bit within
+32 words. With 32 words (128 bits in zone 0) that error reached 0.095 % and
+the failures rose from 12 to 45. With 64 words, which span all of Acquire in
+zone 0 and are zero-filled where Acquire is shorter, 13 sectors failed.
+A handoff early in Acquire would average fewer bits and be noisier still.
+The block therefore switches the gain sets without a handoff.
+
 Measured results
 ----------------
 
@@ -1265,9 +1316,9 @@ Window counts
 
 The preamble load leaves a frequency error that is largest in zone 0, where
 six windows of 16 samples span only 48 bits. The reset values therefore fit
-over more windows in the low zones (WIN_COUNT 10 in zones 0 and 1, 9 in
-zone 2, 8 in zones 3 and 4 and 7 in zones 5 to 9), as many as keep the load
-ahead of preamble bit 120 with the gate 8 bits into the preamble. The load
+over more windows in the low zones (WIN_COUNT 10 in zone 0, 8 in zones 1
+to 4 and 7 in zones 5 to 9), as many as keep the load ahead of preamble bit
+120 with the gate 8 bits into the preamble at the reset delays. The load
 errors and acquisition failures measured with the previous gains at 256
 attempts a point are listed in the following table.
 
@@ -1322,18 +1373,18 @@ not remove it.
 
 With eight windows, zones 1 and 2 fit over 68 and 72 bits, the shortest
 spans of the table. Over 5,000 random sectors of ``uc1_random`` at 26 dB the
-zone-1 loads then have the widest spread (0.045 % rms), and zones 2, 6 and
-10 follow at 0.041 to 0.042 %, against 0.028 to 0.038 % in the other zones.
-Zones 1 and 2 therefore fit 10 and 9 windows, over 85 and 81 bits. Their
-DELAY of 6 moves the load word back by the four and two words that the
-extra windows take, so the load stays at the same preamble bit (119.5 in
-zone 1 with the gate 8 bits into the preamble), and the worst-bit latency
-of the two zones is 64 and 63 words. Single sectors written 0.205 % slow at
-26 dB (``uc1_random +sectors=1 +uc1_zone=z +uc1_offset=-0.205
-+uc1_gate=g``, one seed a sector) give the results in the following table
-with eight windows and with the reset counts. Each zone-1 count with the
-gate ahead of the preamble includes one noise error at a small phase error
-that its seed makes with either count.
+zone-1 loads have the widest spread (0.045 % rms), and zones 2, 6 and 10
+follow at 0.041 to 0.042 %, against 0.028 to 0.038 % in the other zones.
+Ten and nine windows (85 and 81 bits) narrow the zone-1 and zone-2 spread,
+but they keep the load at the same preamble bit only with DELAY 6, which
+lengthens the delay from the capture edge to the NCO update (9 + DELAY) from
+11 and 13 words to 15 words and the worst-bit latency of zone 1 to 64 words.
+The reset table therefore keeps eight windows with DELAY 2 and 4. Single
+sectors written 0.205 % slow at 26 dB (``uc1_random +sectors=1 +uc1_zone=z
++uc1_offset=-0.205 +uc1_gate=g``, one seed a sector) give the results in the
+following table with both counts. Each zone-1 count with the gate ahead of
+the preamble includes one noise error at a small phase error that its seed
+makes with either count.
 
 .. list-table::
    :header-rows: 1
@@ -1343,9 +1394,9 @@ that its seed makes with either count.
      - Gate (bits)
      - Sectors
      - Frequency error, 8 windows (% mean, rms)
-     - Frequency error, reset count (% mean, rms)
+     - Frequency error, 10 or 9 windows (% mean, rms)
      - Failed, 8 windows
-     - Failed, reset count
+     - Failed, 10 or 9 windows
    * - 1
      - -4
      - 2,000
@@ -1375,18 +1426,8 @@ that its seed makes with either count.
      - 4
      - 0
 
-Over 8,000 random sectors of ``make accept-uc1`` (seeds 1 to 8) eight
-windows in zones 1 and 2 fail 4 sectors and the reset counts fail 2. The
-two left, both on seed 8, lie in zones whose counts are unchanged. A zone-0 sector whose gate rose
-1.5 bits into the preamble loaded -0.145 % and slipped at data bit 493, and
-a zone-6 sector whose gate rose 6.9 bits ahead loaded +0.161 % and slipped
-at data bit 461. The first window of the zone-6 sector held 2 samples from
-before the preamble. It lay 0.019 cycle above the line through windows 1 to
-5, beyond the angle limit, but was 6 % stronger than their mean, so the
-angle test kept it. A fit of windows 1 to 6 would have left about 0.06 %.
-Zones 6 and 10
-could each take one more window within the latency bound (with DELAY 9 and
-12), which has not been measured. Zone 0 is at the bound.
+Zone 0 is at the latency bound. Zones 6 and 10 could each take one more
+window within it (with DELAY 9 and 12), which has not been measured.
 
 Synthesis
 =========

@@ -1570,13 +1570,13 @@ mark within the 64-word latency bound.
      - 0x1E8C1FE3
      - 0x008C00E3
    * - 1
-     - 10
-     - 6
+     - 8
+     - 2
      - 0x1EC61FC4
      - 0x00C600C4
    * - 2
-     - 9
-     - 6
+     - 8
+     - 4
      - 0x1EC91FB0
      - 0x00C900B0
    * - 3

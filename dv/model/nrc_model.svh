@@ -485,8 +485,8 @@ class nrc_model;
 
   // VGA 128, RES_COUNT 6, WIN_COUNT and DELAY from the reset table
   static function logic [31:0] zone_cfg_reset(int z);
-    int delay[16] = '{5, 6, 6, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
-    int windows[16] = '{10, 10, 9, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+    int delay[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+    int windows[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
     return (32'(delay[z]) << 24) | (32'h6 << 16) | (32'(windows[z]) << 12) | 32'h0000_0080;
   endfunction
 

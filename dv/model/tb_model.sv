@@ -734,8 +734,8 @@ module tb_model;
     for (int z = 0; z < 16; z++) begin
       int unsigned block = 'h100 + 32 * z;
       // per-zone reset table of the specification
-      int delay_reset[16] = '{5, 6, 6, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
-      int windows_reset[16] = '{10, 10, 9, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+      int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
       logic [31:0] acq_reset[16] = '{
           32'h1E8C_1FE3,
           32'h1EC6_1FC4,

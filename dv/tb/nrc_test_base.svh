@@ -243,12 +243,12 @@ class nrc_test_base;
 
   // per-zone reset table of the specification
   static function int unsigned reset_delay(int z);
-    int unsigned delays[Zones] = '{5, 6, 6, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
+    int unsigned delays[Zones] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
     return delays[z];
   endfunction
 
   static function int unsigned reset_win_count(int z);
-    int unsigned counts[Zones] = '{10, 10, 9, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+    int unsigned counts[Zones] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
     return counts[z];
   endfunction
 

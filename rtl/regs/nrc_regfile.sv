@@ -178,14 +178,14 @@ module nrc_regfile
   // the sync mark within the latency bound, and the derived loop gains
   // verilog_format: off
   localparam logic [WinCountWidth-1:0] ZoneWinCountReset [Zones] = '{
-      4'd10, 4'd10, 4'd9, 4'd8,
+      4'd10, 4'd8, 4'd8, 4'd8,
       4'd8, 4'd7, 4'd7, 4'd7,
       4'd7, 4'd7, 4'd6, 4'd6,
       4'd6, 4'd6, 4'd6, 4'd6
   };
 
   localparam logic [DelayWidth-1:0] ZoneDelayReset [Zones] = '{
-      4'd5, 4'd6, 4'd6, 4'd5,
+      4'd5, 4'd2, 4'd4, 4'd5,
       4'd6, 4'd7, 4'd7, 4'd8,
       4'd9, 4'd9, 4'd10, 4'd10,
       4'd11, 4'd11, 4'd12, 4'd12

@@ -71,10 +71,10 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 61 to 64 words (preset phase, zone 1 at 64), 60 to 64 words (closed loop, zones 0 and 1 at 64) | `make test` (`preset_zones`, `uc1_random`) |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 16,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
-| Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14 to 21 words with the reset delays of 5 to 12; above 10 words in every zone | `make test` (`loop_response`) |
-| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 0 of 1,000 sectors fail on each of seeds 1 to 7, 2 of 1,000 on seed 8 (zones 0 and 6, known issues) | `make accept-uc1` |
+| Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 11 to 21 words with the reset delays of 2 to 12, 14 in zone 0 (DELAY 5); above 10 words in every zone | `make test` (`loop_response`) |
+| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 12 of 16,000 sectors fail over seeds 1 to 16 (0 to 2 a seed; seeds 2 to 5, 7 and 13 pass; known issues) | `make accept-uc1` |
 | Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
 | Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
 | Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.037 % (zone 0), 0.026 bit and 0.037 % (zone 7), 0.022 bit and 0.032 % (zone 15) | `make accept-acq` |
@@ -119,7 +119,7 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` passes on seeds 1 to 7 and fails 2 of 1,000 sectors on seed 8. A zone-0 sector whose load left -0.145 % slips at data bit 493, and a zone-6 sector with the gate 6.9 bits ahead, whose load left +0.161 %, slips at data bit 461. With noise at 26 dB the loop pulls in about 0.09 to 0.15 %, against the 0.135 to 0.165 % of its noise-free design, so a load in the tail of the spread still fails. Zones 1 and 2 now fit more windows, which removed their failures. Zones 6 and 10 could each take one more window within the latency bound, and zone 0 is at the bound |
+| Use case one acceptance | `make accept-uc1` fails 12 of 16,000 sectors over seeds 1 to 16 (seed 1 to seed 16: 1, 0, 0, 0, 0, 1, 0, 2, 1, 1, 1, 1, 0, 2, 1, 1). Nine slip after loads of 0.103 to 0.214 % and 0.09 to 0.13 bit, three of them in Acquire. The phase passes the peak of the Mueller-Muller S-curve before the loop answers and stays 0.2 to 0.25 bit out, where the detector has almost no slope at 26 dB, so neither Acquire nor Track pulls it back. Two make two to four bit errors at phase excursions of 0.12 to 0.14 bit in Acquire, and one makes two errors in the last four data bits at a small phase error. A frequency handoff at the gain switch does not remove them (design notes, section Limits at 26 dB). The spread of the load is the lever, widest in zones 1 and 2, whose eight windows span 68 and 72 bits; more windows there need a DELAY above 2 and 4, which the delay and latency budget does not allow. `uc1_random 233` (zone 1) fails for the same reason |
 | 20 dB operation | With the closed loops at 20 dB the BER is 9 to 92 times the floating-point receiver's and the jitter 0.1 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
