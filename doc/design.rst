@@ -1264,6 +1264,68 @@ zone 0 and are zero-filled where Acquire is shorter, 13 sectors failed.
 A handoff early in Acquire would average fewer bits and be noisier still.
 The block therefore switches the gain sets without a handoff.
 
+Gain sets of other damping from ``loop_gains.py --gains-out`` give the
+failures in the following table, on the same 16 seeds and on six directed
+runs of 1,000 sectors with a fixed zone, offset and gate (zone 0 at -0.2135
+% and -5.5 bits, zone 1 at -0.205 % and -6 bits and at -0.382 % and -2.5
+bits, zone 3 at +0.175 % and -4 bits, zone 5 at -0.3865 % and -6.5 bits,
+zone 6 at +0.357 % and -6.9 bits, seeds 101 to 106).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Gain sets
+     - Smallest acquisition margin (deg)
+     - Failed, seeds 1 to 16
+     - Slips among them
+     - Failed, directed
+   * - Reset values
+     - 20.1
+     - 12
+     - 9
+     - 19
+   * - ``--acq-damping 0.7 --trk-damping 0.7``
+     - 20.3
+     - 12
+     - 6
+     - 13
+   * - ``--acq-damping 0.5 --trk-damping 0.5``
+     - 20.2
+     - not run
+     - not run
+     - 17
+   * - Acquisition set of damping 0.5, reset tracking set
+     - 20.2
+     - not run
+     - not run
+     - 18
+
+Every slip follows a load of 0.10 to 0.22 % with a phase error of 0.07 to
+0.14 bit. At 26 dB the mean EPR4 phase term of zone 0 is 63 % of its linear
+value at 0.1 bit of phase, 12 % at 0.2 bit and about zero at 0.25 bit. In
+zone 1 such a load moves the phase by a further 0.077 bit during the
+nine-word loop delay, so the phase reaches 0.2 bit before the loop answers.
+With the reset gains the damping of the zone-0 acquisition set at 26 dB is
+2.5 and its integral path has a time constant of about 200 words against the
+64 words of Acquire, so the integrator is still far from the load error at
+the switch and the tracking set, with half the proportional gain, lets the
+phase walk off. A damping of 0.7 shortens that time constant and removes
+most zone-0 slips after the switch, but the larger integral gain leaves more
+noise in ``F`` and turns the slips into phase excursions with bit errors. No
+set within the margin returns the largest loads, because the margin at 30 dB
+limits the proportional gain.
+
+A first window that holds the build-up of the tone lies 0.02 to 0.04 cycle
+above the line through the later windows, often with a magnitude at or above
+their mean, so the angle test keeps it. Leaving window 0 out whenever it
+lies more than 1/64 cycle above that line, whatever its magnitude, refits
+the logged windows of the 16,000 random sectors to 7 loads above 0.15 %
+against 14, and moves the loads of 4 of the 12 failed sectors below 0.10 %.
+It also leaves out clean windows that noise lifted and moves 7 good loads to
+0.14 to 0.17 %, so the rule was left as it is. The reset values alone
+therefore do not meet use case one with DELAY 2 and 4 in zones 1 and 2.
+
 Measured results
 ----------------
 
@@ -1428,74 +1490,6 @@ makes with either count.
 
 Zone 0 is at the latency bound. Zones 6 and 10 could each take one more
 window within it (with DELAY 9 and 12), which has not been measured.
-
-Zones 1 and 2 at DELAY 2 and 4
-------------------------------
-
-With DELAY 2 and 4 and eight windows in zones 1 and 2, their capture-to-NCO
-delay is 11 and 13 words. Runs of ``uc1_random +sectors=1000 +keep_going``
-at 26 dB on seeds 1 to 16 then fail the numbers of sectors given in the
-following table. The gains come from ``loop_gains.py --gains-out`` with the
-damping options named, and the directed column counts six runs of 1,000
-sectors with a fixed zone, offset and gate (zone 0 at -0.2135 % and -5.5
-bits, zone 1 at -0.205 % and -6 bits and at -0.382 % and -2.5 bits, zone 3
-at +0.175 % and -4 bits, zone 5 at -0.3865 % and -6.5 bits, zone 6 at +0.357
-% and -6.9 bits, seeds 101 to 106).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Gain sets
-     - Smallest acquisition margin (deg)
-     - Failed, seeds 1 to 16
-     - Slips among them
-     - Failed, directed
-   * - Reset values
-     - 20.1
-     - 12
-     - 9
-     - 19
-   * - ``--acq-damping 0.7 --trk-damping 0.7``
-     - 20.3
-     - 12
-     - 6
-     - 13
-   * - ``--acq-damping 0.5 --trk-damping 0.5``
-     - 20.2
-     - not run
-     - not run
-     - 17
-   * - Acquisition set of damping 0.5, reset tracking set
-     - 20.2
-     - not run
-     - not run
-     - 18
-
-Every slip follows a load of 0.10 to 0.22 % with a phase error of 0.07 to
-0.14 bit. At 26 dB the mean EPR4 phase term of zone 0 is 63 % of its linear
-value at 0.1 bit of phase, 12 % at 0.2 bit and about zero at 0.25 bit. In
-zone 1 such a load moves the phase by a further 0.077 bit during the
-nine-word loop delay, so the phase reaches 0.2 bit before the loop answers.
-With the reset gains the damping of the zone-0 acquisition set at 26 dB is
-2.5 and its integral path has a time constant of about 200 words against the
-64 words of Acquire, so the integrator is still far from the load error at
-the switch and the tracking set, with half the proportional gain, lets the
-phase walk off. A damping of 0.7 shortens that time constant and removes
-most zone-0 slips after the switch, but the larger integral gain leaves more
-noise in ``F`` and turns the slips into phase excursions with bit errors. No
-set within the margin returns the largest loads, because the margin at 30 dB
-limits the proportional gain.
-
-A first window that holds the build-up of the tone lies 0.02 to 0.04 cycle
-above the line through the later windows, often with a magnitude at or above
-their mean, so the angle test keeps it. Leaving window 0 out whenever it
-lies more than 1/64 cycle above that line, whatever its magnitude, refits
-the logged windows of the 16,000 random sectors to 7 loads above 0.15 %
-against 14, and moves the loads of 4 of the 12 failed sectors below 0.10 %.
-It also leaves out clean windows that noise lifted and moves 7 good loads to
-0.14 to 0.17 %, so the rule was left as it is. The reset values alone
-therefore do not meet use case one with DELAY 2 and 4 in zones 1 and 2.
 
 Synthesis
 =========
