@@ -1653,6 +1653,11 @@ mark within the 64-word latency bound.
      - 0x1F990192
      - 0x008902C3
 
+With these delays the NCO first reflects the phase error of a word 9 +
+DELAY words after its capture edge (section `Loop filter and NCO step`_),
+which is 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21
+words in zones 0 to 15.
+
 A write to a register whose field a unit has latched (SECTOR_BITS,
 SPLIT_BITS, the sync settings, the zone at an attempt start, the servo
 windows at a wedge) applies from the next attempt or wedge. Other fields
