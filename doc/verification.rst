@@ -220,6 +220,22 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        slot, 20 words long over PRE_TIMEOUT 8 to 17 and 1 to 3 words long,
        with the resume load, Acquire and Track read through STATUS
      - ``tb_top split_search_timeout`` (zones 1 and 10)
+   * - Wedge slotted after the timeout slot of a start search that timed
+       out, then a read-gate rise: in zone 15 (DELAY 12, PRE_TIMEOUT 10,
+       ZONE_THRESH 15000, EPR4 with U = 9, 30 dB) a one-word wedge on
+       w_e + 2 and a rise on w_e + 5 into a split sector, 32 cases, and in
+       every zone of DELAY 6 to 12 every wedge of 1 to 7 words from the
+       first slot after the timeout slot to word w_e + 8 with a rise 1 to 6
+       words after the servo fall. The start on the rise word is seen on
+       ``vga_code_o`` (the VGA preset changes between the two starts), the
+       model's start against the rule, packets and codes against the model
+     - ``tb_top timeout_wedge``, ``tb_top timeout_wedge_sweep``
+       (``+keep_going`` judges every case and prints the count)
+   * - Wedges slotted one before, on and one after the slot of a timeout
+       and of a load, wedges across the timeout slot, and a resume search
+       that times out with a second wedge near its slot, in zones 4, 10
+       and 15, with rises 2 and 9 words after the wedge, against the model
+     - ``tb_top timeout_wedge_probe`` (``+pclk_on_clk``)
    * - Preset-mode split sector suspended inside its first part, resumed,
        and ended by a second wedge, with the assertions on
      - ``tb_top split_resume_twice``
@@ -287,6 +303,13 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top load_survey`` (prints ``load_survey`` lines)
    * - Loop response in the top and bottom zones against the model
      - ``tb_top loop_response``
+   * - Capture-to-loop delay of every zone with the reset zone table, from
+       a one-sample disturbance and a reference run on the same words after
+       a core reset, seen as the first edge at which ``vga_code_o`` differs
+       (a single equalizer tap and a held AFE gain keep the two runs equal
+       until then), against 9 + DELAY of the reset table, and the worst-bit
+       latency of a sector in every zone against 64 words
+     - ``tb_top loop_delay_zones`` (prints ``loop_delay_zones`` lines)
    * - Acquisition statistics at the top and bottom rates
      - ``tb_top acq_stats`` (prints ``ACQ_STATS`` lines; ``+acq_count=256``
        for 256 attempts a point), ``make accept-acq`` (1,000 attempts at

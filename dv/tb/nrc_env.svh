@@ -32,6 +32,12 @@ class nrc_env;
   // per-word observables kept by every new model
   bit                     log_words;
 
+  // one ADC sample of poke_word set to the extreme of the other sign, and
+  // the AFE gain held while vga_code_o moves
+  longint                 poke_word         = -1;
+  int                     poke_lane;
+  bit                     afe_held;
+
   function new(virtual nrc_tb_if vif);
     this.vif   = vif;
     apb        = new(vif);
@@ -98,13 +104,14 @@ class nrc_env;
       word = edges_since_release - 2;
 
       // VGA code shown after edge word - 1
-      if (!code_seen || vif.vga_code != last_code) begin
+      if (!afe_held && (!code_seen || vif.vga_code != last_code)) begin
         source.afe.set_code(word - 1, vif.vga_code);
         last_code = vif.vga_code;
         code_seen = 1'b1;
       end
 
       source.next(word, adc, read_gate, servo_gate);
+      if (word == poke_word) adc[6*poke_lane+:6] = adc[6*poke_lane+5] ? 6'sd31 : -6'sd32;
       vif.adc_data   = adc;
       vif.read_gate  = read_gate;
       vif.servo_gate = servo_gate;

@@ -24,6 +24,10 @@ class nrc_scoreboard;
   // data alone
   bit            model_off;
   bit            allow_overflow;
+  // beats set aside for the test to compare, delivered and expected
+  bit            collect_only;
+  nrc_dut_beat_t collected         [$];
+  nrc_exp_beat_t collected_model   [$];
   bit            check_latency;
   // words a sector read with the previous zone's larger delay may add
   int            latency_allowance;
@@ -128,6 +132,11 @@ class nrc_scoreboard;
   // Compare as far as both sides allow. The model packet of an overflowed
   // packet is consumed up to its last beat once the end beat is seen.
   function void compare();
+    if (collect_only) begin
+      while (pending.size() > 0) collected.push_back(pending.pop_front());
+      while (model.beats.size() > 0) collected_model.push_back(model.beats.pop_front());
+      return;
+    end
     if (model_off) begin
       pending.delete();
       model.beats.delete();

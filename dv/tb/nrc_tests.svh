@@ -1187,6 +1187,7 @@ task automatic run_test(virtual nrc_tb_if vif);
   if ($value$plusargs("max_cycles=%d", limit)) watchdog_cycles = limit;
   test = create_test(test_name);
   if (test == null) test = create_regs_test(test_name);
+  if (test == null) test = create_order_test(test_name);
   if (test == null) fail_test("unknown test");
   test.run(vif);
 endtask
