@@ -115,17 +115,28 @@ the word of a change and the two words after it. The zone fields, CTRL.ZONE,
 PHASE_PRESET, SECTOR_BITS and SPLIT_BITS are compared with their values of
 the previous cycle, from the register file's flops. The register file forms
 the selected zone's fields from the written values, so a write of CTRL.ZONE
-changes the index and the fields on the same edge and counts as one change. The split test that
-chooses between the four-entry and the seven-entry queue reservation reads
-the registered sector fields, which the hold makes exact, so that its
-magnitude compare stays off the start path. The equality compare itself
-remains in series with the start and the correlator's first lane phases. The attempts in flight are counted by a
-FIFO of eight 8-bit expiry words, written at the first read-gate low after
-each start and popped when a free-running word counter reaches the entry.
-A start needs fewer than eight entries, so the framer's eight records
-always have room. A 20-bit counter of words since the start cuts an
-attempt that is still open after 2^19 words, and the cut travels in the
-word tag so that the slot part ends the attempt on the same word.
+changes the index and the fields on the same edge and counts as one change.
+The attempts in flight are counted by a FIFO of eight 8-bit expiry words,
+written at the first read-gate low after each start and popped when a
+free-running word counter reaches the entry. A start needs fewer than eight
+entries, so the framer's eight records always have room. A 20-bit counter
+of words since the start cuts an attempt that is still open after 2^19
+words, and the cut travels in the word tag so that the slot part ends the
+attempt on the same word.
+
+The start enables several hundred flops in the search part, the correlator
+and the fit, and the buffer tree of that net must stay off the path that
+runs through the tag, the delay line and the slot part to the NCO. The tag,
+``start_o`` and the VGA load therefore use a copy of the start. Every term
+that is known a word ahead (the armed flag, the spacing, the older part of
+the zone-change record and the attempts in flight) is formed from the
+values after the coming edge and held in one flop. The copy is that flop
+ANDed with the read and servo gates of the current word, a room flag and
+the zone-field equality compare, which cannot be formed earlier. The slot
+part forms both room flags a word ahead from the queue count and its
+reservations after the edge, and the split test that selects between them
+is registered from the sector fields in the same way. An assertion checks
+that the copy equals the start in every cycle.
 
 The frequency-valid flag relies on packets completing one per attempt in
 start order. The search part counts the attempts whose packets have not
@@ -147,12 +158,23 @@ A servo-gate rise can therefore reach the slots before a timeout although
 the search part sees it after the result, or the reverse. The search part
 counts the words from the last window of a search to its load slot, and a
 wedge that starts within that count suspends the attempt on both sides and
-drops the timeout. A later wedge leaves the timeout to end the attempt. The
-slot part matches a find or a timeout against the search epoch in the word
-tag, which changes at the resume word, so a result of the first search never
-acts on the resumed one. When the search part resumed before it learned of
-a timeout that had already ended the attempt, it voids the windows of that
-resume, which then give no tone update and no find.
+drops the timeout. The slot part matches a find or a timeout against the
+search epoch in the word tag, which changes at the resume word, so a result
+of the first search never acts on the resumed one.
+
+A wedge that rises after the load word of the last window but before that
+window's result is a late wedge. It suspends the attempt only if the search
+finds, and otherwise the timeout has already ended the attempt in the slot
+part. The search part takes it as a wedge and resumes on the specified word,
+but that resume holds no start until a find of the suspended search
+confirms it. A timeout of that search voids the windows of the resumed
+search, which then give no tone update and no find, and restores the start
+spacing, so the wedge leaves no resume, no spacing restart and no event. A
+start that comes after such a resume and before the result also voids the
+resumed search. The suspended search is then two searches old, so its
+windows give no find and its last window ends the attempt by its timeout in
+both parts. Windows older than the previous search use the hit threshold
+and tone target of the previous search, which belong to the same attempt.
 
 The settings of the zone selected at a start hold for the whole attempt,
 including its resume after a wedge. They are latched as given in the

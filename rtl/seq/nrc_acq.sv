@@ -122,6 +122,7 @@ module nrc_acq
       .outcome_i       (outcome),
       .fit_i           (fit),
       .event_count_i   (event_count),
+      .event_pop_i     (event_pop_i && !event_empty_o),
       .room_o          (room),
       .room_plain_o    (room_plain),
       .push_count_o    (push_count),

@@ -186,8 +186,7 @@ module nrc_acq_front
   // ===========================================================================
   // Packets complete one per attempt and in attempt order. A zone change
   // marks every attempt still waiting for its packet as stale, and the packet
-  // of a stale attempt leaves the flag clear even when it is good. The count
-  // takes the start from start_o, since start is declared further down.
+  // of a stale attempt leaves the flag clear even when it is good.
   localparam int unsigned PendingWidth = $clog2(FlightLimit + 2);
 
   logic [   ZoneWidth-1:0] zone_q;
@@ -196,6 +195,7 @@ module nrc_acq_front
   logic [PendingWidth-1:0] pending_left;
   logic [PendingWidth-1:0] stale_q;
   logic                    freq_valid_q;
+  logic                    start;
 
   assign zone_switch  = (cfg_i.zone != zone_q);
   assign pending_left = pending_q - PendingWidth'(packet_done_i);
@@ -208,7 +208,7 @@ module nrc_acq_front
       freq_valid_q <= 1'b0;
     end else begin
       zone_q    <= cfg_i.zone;
-      pending_q <= pending_left + PendingWidth'(start_o);
+      pending_q <= pending_left + PendingWidth'(start);
 
       if (zone_switch) begin
         stale_q <= pending_left;
@@ -271,7 +271,9 @@ module nrc_acq_front
   assign window_live = window_current || window_previous;
   assign window_run = window_previous ? run_prev_q : run_q;
   assign window_need = window_previous ? win_count_prev_q : win_count_q;
-  assign hit = window_previous ? (window_mag >= prev_thresh_q) : (window_mag >= search_thresh_q);
+  // A window of the search before the previous one belongs to the attempt of
+  // the previous search (see the late wedge below), so it takes its settings.
+  assign hit = window_current ? (window_mag >= search_thresh_q) : (window_mag >= prev_thresh_q);
   assign detect      = window_live && hit && !detected_q[window_tag.epoch] &&
                        (window_run == RunWidth'(window_need - 1'b1));
 
@@ -304,12 +306,15 @@ module nrc_acq_front
   logic                             servo_high;
   logic                             can_split;
   logic                             spaced;
+  logic                             start_spaced;
   logic                             flight_full;
   logic                             cut;
   logic                             end_low;
-  logic                             start_split;
-  logic                             start;
+  logic                             start_split_q;
+  logic                             room;
   logic                             resume;
+  logic                             tag_start;
+  logic                             tag_resume;
   logic                             fresh;
   logic                             search_entry;
   logic                             feed;
@@ -318,6 +323,11 @@ module nrc_acq_front
   logic                             wedge_early_q;
   logic                             timeout_void;
   logic                             timeout_end;
+  logic                             late_result;
+  logic                             late_timeout;
+  logic                             late_resume_q;
+  logic                             late_resume_d;
+  logic                             late_void;
   front_state_e                     state_d;
   attempt_t                         attempt_live;
 
@@ -326,13 +336,22 @@ module nrc_acq_front
   assign end_low = read_low || cut;
   assign can_split  = !split_used_q && (attempt_q_settings.split_bits != '0) &&
                       (attempt_q_settings.split_bits < attempt_q_settings.sector_bits);
+  assign room = start_split_q ? room_i : room_plain_i;
 
   // A read-gate fall ends any attempt, so a start needs only the armed flag
-  assign start_split = (zone_fields_q.split_bits != '0) &&
-                       (zone_fields_q.split_bits < zone_fields_q.sector_bits);
-  assign start = armed_q && sb_i.read_gate && !servo_high && (start_split ? room_i : room_plain_i) &&
-                 spaced && !zone_hold && !flight_full;
+  assign start = armed_q && sb_i.read_gate && !servo_high && room && start_spaced && !zone_hold &&
+                 !flight_full;
   assign fresh = cfg_i.preset_on_read || !freq_valid_q;
+
+  // Split test of the next start, from the sector fields after this edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_split_q <= 1'b0;
+    end else begin
+      start_split_q <= (zone_fields.split_bits != '0) &&
+                       (zone_fields.split_bits < zone_fields.sector_bits);
+    end
+  end
 
   always_comb begin
     state_d      = state_q;
@@ -399,23 +418,76 @@ module nrc_acq_front
   end
 
   // ---------------------------------------------------------------------------
+  // Late wedge
+  // ---------------------------------------------------------------------------
+  // A wedge that rises after the load word of the last window, before that
+  // window's result, suspends the attempt only when the search finds. It is
+  // taken as a wedge and may resume, but the resume holds no start until a
+  // find confirms it. A timeout voids the resumed search and restores the
+  // spacing, so such a wedge leaves no trace, as in the slot part, which
+  // applies the timeout first. A start ahead of the result also voids the
+  // resumed search, and the previous search then ends by its timeout because
+  // its windows are two searches old.
+  logic                  wedge_late_q;
+  logic [EpochWidth-1:0] late_epoch_q;
+
+  assign late_result   = wedge_late_q && window_valid && (window_tag.epoch == late_epoch_q) &&
+                         (detect || timeout);
+  assign late_timeout = late_result && timeout;
+  assign late_void     = (late_timeout && (late_resume_q || tag_resume)) ||
+                         (tag_start && late_resume_q);
+  assign late_resume_d = !tag_start && !late_result &&
+                         (late_resume_q || (tag_resume && wedge_late_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wedge_late_q  <= 1'b0;
+      late_epoch_q  <= '0;
+      late_resume_q <= 1'b0;
+    end else begin
+      late_resume_q <= late_resume_d;
+      if (tag_start || late_result) begin
+        wedge_late_q <= 1'b0;
+      end else if ((state_q == FrontWait) && (state_d == FrontWedge) && !before_load &&
+                   !(detect && window_current)) begin
+        wedge_late_q <= 1'b1;
+        late_epoch_q <= epoch_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Spacing of starts and resumes
   // ---------------------------------------------------------------------------
   // The fit keeps the settings of one previous search only, so a search
-  // begins at least EntrySpacing words after the one before it.
+  // begins at least EntrySpacing words after the one before it. A resume
+  // after a late wedge holds no start until its wedge is confirmed.
   localparam int unsigned SpacingWidth = $clog2(EntrySpacing + 1);
 
   logic [SpacingWidth-1:0] since_entry_q;
+  logic [SpacingWidth-1:0] since_entry_d;
 
-  assign spaced = (since_entry_q == SpacingWidth'(EntrySpacing));
+  assign spaced       = (since_entry_q == SpacingWidth'(EntrySpacing));
+  assign start_spaced = spaced || late_resume_q;
+
+  always_comb begin
+    since_entry_d = since_entry_q;
+    if (tag_start) begin
+      since_entry_d = SpacingWidth'(1);
+    end else if (late_timeout && (late_resume_q || tag_resume)) begin
+      since_entry_d = SpacingWidth'(EntrySpacing);
+    end else if (tag_resume) begin
+      since_entry_d = SpacingWidth'(1);
+    end else if (!spaced) begin
+      since_entry_d = since_entry_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_entry_q <= SpacingWidth'(EntrySpacing);
-    end else if (start || resume) begin
-      since_entry_q <= SpacingWidth'(1);
-    end else if (!spaced) begin
-      since_entry_q <= since_entry_q + 1'b1;
+    end else begin
+      since_entry_q <= since_entry_d;
     end
   end
 
@@ -461,9 +533,23 @@ module nrc_acq_front
   logic                        flight_push;
   logic                        flight_pop;
 
+  logic [  FlightPtrWidth-1:0] flight_head_d;
+  logic [FlightCountWidth-1:0] flight_count_d;
+  logic [      ClockWidth-1:0] head_expiry_d;
+  logic                        flight_full_d;
+
   assign flight_push = open_q && read_low;
-  assign flight_pop  = (flight_count_q != '0) && (expiry_q[flight_head_q] == word_clock_q);
+  assign flight_pop = (flight_count_q != '0) && (expiry_q[flight_head_q] == word_clock_q);
   assign flight_full = (flight_count_q == FlightCountWidth'(FlightLimit)) && !flight_pop;
+
+  // The same flag one word ahead, for the start copy below
+  assign flight_head_d = flight_head_q + FlightPtrWidth'(flight_pop);
+  assign flight_count_d = flight_count_q + FlightCountWidth'(flight_push) -
+                          FlightCountWidth'(flight_pop);
+  assign head_expiry_d  = (flight_push && (flight_tail_q == flight_head_d)) ?
+                          word_clock_q + ClockWidth'(FlightWords + 1) : expiry_q[flight_head_d];
+  assign flight_full_d  = (flight_count_d == FlightCountWidth'(FlightLimit)) &&
+                          !((flight_count_d != '0) && (head_expiry_d == word_clock_q + 1'b1));
 
   always_ff @(posedge clk_i) begin
     if (flight_push) begin
@@ -479,20 +565,42 @@ module nrc_acq_front
       flight_count_q <= '0;
       open_q         <= 1'b0;
     end else begin
-      word_clock_q <= word_clock_q + 1'b1;
-      flight_count_q <= flight_count_q + FlightCountWidth'(flight_push) -
-                        FlightCountWidth'(flight_pop);
+      word_clock_q   <= word_clock_q + 1'b1;
+      flight_count_q <= flight_count_d;
+      flight_head_q  <= flight_head_d;
       if (flight_push) begin
         flight_tail_q <= flight_tail_q + 1'b1;
-      end
-      if (flight_pop) begin
-        flight_head_q <= flight_head_q + 1'b1;
       end
       if (start) begin
         open_q <= 1'b1;
       end else if (read_low) begin
         open_q <= 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start for the tag and the ports
+  // ---------------------------------------------------------------------------
+  // The start enables several hundred flops, and its buffer tree would lie
+  // on the path through the delay line and the slot part to the NCO. The tag
+  // and the ports therefore take a copy whose terms known a word ahead come
+  // from one flop, leaving the gates, the room and the zone compare of the
+  // current word in series. The copy equals the start in every cycle.
+  logic start_ready_q;
+  logic tag_entry;
+
+  assign tag_start  = start_ready_q && sb_i.read_gate && !servo_high && room && !zone_change;
+  assign tag_resume = (state_q == FrontWedge) && !end_low && !servo_high && spaced;
+  assign tag_entry  = (tag_start && !cfg_i.preset_mode) || (tag_resume && !preset_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_ready_q <= 1'b0;
+    end else begin
+      start_ready_q <= (armed_q || read_low) && !tag_start &&
+                       ((since_entry_d == SpacingWidth'(EntrySpacing)) || late_resume_d) &&
+                       !(|{zone_change_q[HoldWords-3:0], zone_change}) && !flight_full_d;
     end
   end
 
@@ -611,20 +719,20 @@ module nrc_acq_front
     end
   end
 
-  assign start_o = start;
-  assign start_split_o = start_split;
+  assign start_o = tag_start;
+  assign start_split_o = start_split_q;
   assign attempt_o = older_valid_q ? older_q : newer_valid_q ? attempt_q_settings : attempt_live;
-  assign vga_load_o = start && (fresh || !cfg_i.agc_en);
+  assign vga_load_o = tag_start && (fresh || !cfg_i.agc_en);
 
   always_comb begin
     tag_o         = '0;
-    tag_o.start   = start;
-    tag_o.resume  = resume;
+    tag_o.start   = tag_start;
+    tag_o.resume  = tag_resume;
     tag_o.cut     = cut;
     tag_o.fresh   = fresh;
     tag_o.preset  = cfg_i.preset_mode;
-    tag_o.epoch   = search_entry ? epoch_q + 1'b1 : epoch_q;
-    tag_o.attempt = start ? attempt_q + 1'b1 : attempt_q;
+    tag_o.epoch   = tag_entry ? epoch_q + 1'b1 : epoch_q;
+    tag_o.attempt = tag_start ? attempt_q + 1'b1 : attempt_q;
   end
 
   // ===========================================================================
@@ -676,10 +784,8 @@ module nrc_acq_front
       if (detect) begin
         detected_q[window_tag.epoch] <= 1'b1;
       end
-      // A resume can come before the result of a timeout that had already
-      // ended the attempt. The windows of that resume are voided.
-      if (timeout_end && window_previous) begin
-        detected_q[epoch_q] <= 1'b1;
+      if (late_void) begin
+        detected_q[late_epoch_q+1'b1] <= 1'b1;
       end
     end
   end
@@ -843,7 +949,7 @@ module nrc_acq_front
   localparam logic signed [ToneProductWidth-1:0] ToneErrMin = -(1 <<< (ToneErrWidth - 1));
 
   assign tone_window = window_valid && hit && !detected_q[window_tag.epoch] && cfg_i.agc_en;
-  assign tone_diff   = ToneDiffWidth'(window_previous ? prev_target_q : search_target_q) -
+  assign tone_diff   = ToneDiffWidth'(window_current ? search_target_q : prev_target_q) -
                        ToneDiffWidth'(window_mag);
   assign tone_mant = {1'b0, cfg_i.tone_gain.mant};
   assign tone_term = tone_product_q >>> cfg_i.tone_gain.exp;
@@ -887,7 +993,11 @@ module nrc_acq_front
   `NRC_ASSERT(OneToneUpdatePerWindow_A, !(tone_2_q && $past(tone_2_q)))
   `NRC_ASSERT(ZoneHeldInAttempt_A, busy |=> !busy || $stable(zone_settings))
   `NRC_ASSERT(EpochChangesAtEntry_A, (epoch_q != $past(epoch_q)) |-> $past(search_entry))
-  `NRC_ASSERT(EntriesSpaced_A, (start || resume) |-> spaced)
+  `NRC_ASSERT(StartsSpaced_A, start |-> start_spaced)
+  `NRC_ASSERT(ResumesSpaced_A, resume |-> spaced)
+  `NRC_ASSERT(TagStartIsStart_A, tag_start == start)
+  `NRC_ASSERT(TagResumeIsResume_A, tag_resume == resume)
+  `NRC_ASSERT(LateResumeAfterLateWedge_A, late_resume_q |-> wedge_late_q)
   `NRC_ASSERT(FlightCountInRange_A, flight_count_q <= FlightCountWidth'(FlightLimit))
   `NRC_ASSERT(NoPushWhenFlightFull_A,
               !(flight_push && (flight_count_q == FlightCountWidth'(FlightLimit)) && !flight_pop))

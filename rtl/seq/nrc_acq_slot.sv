@@ -28,6 +28,7 @@ module nrc_acq_slot
     input  fit_result_t                       fit_i,
     // event queue
     input  logic        [EventCountWidth-1:0] event_count_i,
+    input  logic                              event_pop_i,
     output logic                              room_o,
     output logic                              room_plain_o,
     output logic        [ EventPushWidth-1:0] push_count_o,
@@ -85,8 +86,7 @@ module nrc_acq_slot
   logic                         acquire_left;
   logic                         open;
 
-  assign open         = (state_q != AcqIdle);
-  assign acquire_left = signed'(bit_count_i - acquire_end_q) < 0;
+  assign open = (state_q != AcqIdle);
 
   // ===========================================================================
   // Word decision
@@ -255,24 +255,36 @@ module nrc_acq_slot
   // ===========================================================================
   // Each start in front reserves room for a whole attempt, and an attempt
   // that cannot split needs room for fewer events. An attempt that ends
-  // gives back what it did not use.
+  // gives back what it did not use. The room flags are formed a word ahead
+  // from the queue count and the reservations after this edge, whose sum
+  // the pushes leave unchanged, so that the start sees flops.
   logic [ReserveWidth-1:0] reserved_q;
   logic [ PushedWidth-1:0] pushed_q;
   logic [ PushedWidth-1:0] budget_q;
   logic [ReserveWidth-1:0] release_count;
   logic [ReserveWidth-1:0] front_budget;
+  logic [ReserveWidth-1:0] used_d;
+  logic                    room_q;
+  logic                    room_plain_q;
 
-  assign front_budget  = front_split_i ? ReserveWidth'(AttemptEvents) : ReserveWidth'(PlainEvents);
+  assign front_budget = front_split_i ? ReserveWidth'(AttemptEvents) : ReserveWidth'(PlainEvents);
   assign release_count = close ? ReserveWidth'(budget_q) - ReserveWidth'(pushed_q) - 1'b1 : '0;
+
+  assign used_d = ReserveWidth'(event_count_i) + reserved_q + (front_start_i ? front_budget : '0) -
+                  ReserveWidth'(event_pop_i) - release_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= '0;
-      pushed_q   <= '0;
-      budget_q   <= PushedWidth'(AttemptEvents);
+      reserved_q   <= '0;
+      pushed_q     <= '0;
+      budget_q     <= PushedWidth'(AttemptEvents);
+      room_q       <= 1'b1;
+      room_plain_q <= 1'b1;
     end else begin
-      reserved_q <= reserved_q + (front_start_i ? front_budget : '0) -
-                    ReserveWidth'(push_count_o) - release_count;
+      reserved_q   <= reserved_q + (front_start_i ? front_budget : '0) -
+                      ReserveWidth'(push_count_o) - release_count;
+      room_q <= (used_d <= ReserveWidth'(EventDepth - AttemptEvents));
+      room_plain_q <= (used_d <= ReserveWidth'(EventDepth - PlainEvents));
       if (begin_attempt) begin
         pushed_q <= PushedWidth'(push_count_o) - PushedWidth'(close);
         budget_q <= (attempt_i.split_bits != '0) && (attempt_i.split_bits < attempt_i.sector_bits) ?
@@ -285,10 +297,8 @@ module nrc_acq_slot
     end
   end
 
-  assign room_o = (ReserveWidth'(event_count_i) + reserved_q) <=
-                  ReserveWidth'(EventDepth - AttemptEvents);
-  assign room_plain_o = (ReserveWidth'(event_count_i) + reserved_q) <=
-                        ReserveWidth'(EventDepth - PlainEvents);
+  assign room_o = room_q;
+  assign room_plain_o = room_plain_q;
 
   // ===========================================================================
   // Loads, base step and integrator
@@ -347,6 +357,38 @@ module nrc_acq_slot
       if (find_load) begin
         acquire_end_q <= bit_count_i + IndexWidth'(cfg_i.acq_bits);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of Acquire
+  // ---------------------------------------------------------------------------
+  // The bit count comes from the NCO register and returns to the NCO through
+  // the loop state, so its full-width compare with the end index is formed a
+  // word ahead. The word in between adds at most eight bits, which the low
+  // four bits of the two counts give exactly.
+  bit_index_t                  ahead_d;
+  logic                        ahead_far_q;
+  logic                        ahead_none_q;
+  logic       [CountWidth-1:0] ahead_low_q;
+  logic       [CountWidth-1:0] count_low_q;
+  logic       [CountWidth-1:0] word_bits;
+
+  assign ahead_d      = find_load ? IndexWidth'(cfg_i.acq_bits) : acquire_end_q - bit_count_i;
+  assign word_bits    = bit_count_i[CountWidth-1:0] - count_low_q;
+  assign acquire_left = ahead_far_q || (!ahead_none_q && (ahead_low_q > word_bits));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_far_q  <= 1'b0;
+      ahead_none_q <= 1'b1;
+      ahead_low_q  <= '0;
+      count_low_q  <= '0;
+    end else begin
+      ahead_far_q  <= signed'(ahead_d) > signed'(IndexWidth'(Lanes));
+      ahead_none_q <= signed'(ahead_d) <= 0;
+      ahead_low_q  <= ahead_d[CountWidth-1:0];
+      count_low_q  <= bit_count_i[CountWidth-1:0];
     end
   end
 
@@ -497,13 +539,18 @@ module nrc_acq_slot
   logic [  Candidates-1:0] want_count;
 
   logic [ReserveWidth-1:0] pushed_total;
+  logic [ReserveWidth-1:0] used;
 
+  assign used = ReserveWidth'(event_count_i) + reserved_q;
   assign want_count = Candidates'(want[0]) + Candidates'(want[1]) + Candidates'(want[2]) +
                       Candidates'(want[3]);
   assign pushed_total = ReserveWidth'(pushed_q) + ReserveWidth'(push_count_o);
 
   `NRC_ASSERT(EventsFitPorts_A, want_count <= Candidates'(EventPorts))
   `NRC_ASSERT(AttemptWithinBudget_A, begin_attempt || (pushed_total <= ReserveWidth'(budget_q)))
+  `NRC_ASSERT(RoomMatchesQueue_A, room_q == (used <= ReserveWidth'(EventDepth - AttemptEvents)))
+  `NRC_ASSERT(RoomPlainMatchesQueue_A,
+              room_plain_q == (used <= ReserveWidth'(EventDepth - PlainEvents)))
   `NRC_ASSERT(QueueNeverOverfills_A,
               (ReserveWidth'(event_count_i) + reserved_q) <= ReserveWidth'(EventDepth))
   `NRC_ASSERT(LoadStepStable_A, nco_load_o |-> $stable(nco_step_o))
@@ -511,6 +558,10 @@ module nrc_acq_slot
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
   `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
+  `NRC_ASSERT(
+      AcquireLeftExact_A,
+      (state_q inside {AcqLoad, AcqAcquire}) |-> (acquire_left == (signed'(bit_count_i - acquire_end_q) < 0)))
+  `NRC_ASSERT(WordBitsInRange_A, word_bits <= CountWidth'(Lanes))
   `NRC_ASSERT(BaseSettledBeforeLoad_A, find_load |-> (base_q == $past(base_q, 3)))
   `NRC_ASSERT(GainsChangeOnlyAtStart_A, !begin_attempt |=> $stable({acq_gain_q, trk_gain_q}))
   `NRC_ASSERT(AcqGainsFollowStart_A, !$past(begin_attempt, GainLead) |-> $stable(acq_gain_o))
