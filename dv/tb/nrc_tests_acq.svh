@@ -1047,6 +1047,199 @@ class nrc_test_split_search_timeout extends nrc_acq_test;
 endclass
 
 // =============================================================================
+// Restart after a wedge that follows a search timeout
+// =============================================================================
+// The read gate rises on word R over random data, so the search times out
+// with its last window ending in w_e = R + T·N/8 and its timeout in slot
+// w_e + 12. A servo gate high from w_e + after for length words reaches the
+// slots after that slot, where the attempt has already ended, so it leaves no
+// resume. The read gate stays high on the servo-fall word, is low for low
+// words and rises over a split sector, whose start must come on the rise
+// word. The zone's VGA field is raised by one code during the first search,
+// so vga_code_o shows the word of the second start. With find_window set, a
+// preamble tone from the start of the run makes that window the find
+// instead, and the wedge then suspends the attempt and its resume holds the
+// next start, as the model says.
+class nrc_test_late_wedge_restart extends nrc_acq_test;
+
+  localparam int Timeout = 10;
+  localparam int SlotLag = 12;
+  localparam int SectorWedge = 20;
+
+  function new();
+    snr_db = 30.0;
+  endfunction
+
+  task run_case(int z, int after, int length, int low, int find_window, string what);
+    nrc_sector_plan timed_out;
+    nrc_sector_plan plan;
+    nrc_load_t      found        [$];
+    bit             random_nrz   [$];
+    bit             tone_nrz     [$];
+    real            tone_time;
+    bit             wedge_nrz    [$];
+    longint         first;
+    longint         last_window;
+    longint         servo_fall;
+    longint         rise;
+    longint         sector_servo;
+    real            spb;
+    real            part_end;
+    real            finish;
+    int unsigned    vga;
+    int             window_words;
+    int             tone_bits;
+    int             random_bits;
+    int             wedge_bits;
+    nrc_expect_e    second_kind;
+
+    env.wait_quiet();
+    select_loop_zone(z);
+    env.reg_write(nrc_off_ctrl(), ctrl_word() | (32'd1 << nrc_ctrl_agc_en_shift()));
+    window_words = zone_setup[z].win32 ? 4 : 2;
+    if (after + delay_of(z) <= SlotLag || after + length - 1 > 8)
+      fail_test($sformatf("%s: the wedge does not lie between the timeout slot and w_e + 8", what));
+
+    // first attempt, over random data unless a tone makes a late find
+    timed_out = loop_plan((find_window > 0) ? ExpectAny : ExpectNoPreamble, 0.0, 0.0);
+    spb = timed_out.samples_per_bit;
+    first = fresh_medium();
+    timed_out.gate_rise = first + lead_words;
+    timed_out.start_time = 8.0 * timed_out.gate_rise;
+    last_window = timed_out.gate_rise + longint'(Timeout) * window_words;
+    timed_out.servo_rise = last_window + after;
+    servo_fall = timed_out.servo_rise + length;
+    timed_out.servo_fall = servo_fall;
+    timed_out.gate_end = servo_fall + 1;
+    rise = timed_out.gate_end + low;
+
+    // split sector from 1 to 5 bits before the rise
+    second_kind = (find_window > 0) ? ExpectAny : ExpectGood;
+    plan = loop_plan(second_kind, random_offset(0.002), 1.0 + 4.0 * nrc_random::uniform());
+    plan.writer = new_writer(split_bits);
+    plan.resync = new_writer(sector_bits - split_bits);
+    plan.resync.preamble_bits = 160;
+    plan.resync.write_random(sector_bits - split_bits);
+    plan.data = plan.writer.data;
+    foreach (plan.resync.data[i]) plan.data.push_back(plan.resync.data[i]);
+    plan.gate_rise  = rise;
+    plan.start_time = 8.0 * rise - plan.gate_offset * plan.samples_per_bit;
+
+    // random bits, or a tone from the first window of the run, up to the sector
+    env.source.channel.samples_per_bit = spb;
+    env.source.channel.amplitude       = eq_case.amplitude;
+    tone_time                          = plan.start_time;
+    if (find_window > 0) begin
+      int count = (zone_setup[z].win_count < 2) ? 2 : int'(zone_setup[z].win_count);
+      tone_time = 8.0 * (timed_out.gate_rise + 1 + window_words * (find_window - count));
+      tone_bits = int'($floor((plan.start_time - tone_time) / spb)) - 2;
+      for (int j = 0; j < tone_bits; j++) tone_nrz.push_back(((j % 4) < 2) ? 1'b1 : 1'b0);
+      env.source.channel.place(tone_nrz, tone_time);
+    end
+    random_bits = int'($floor((tone_time - timed_out.start_time) / spb)) - 2;
+    repeat (random_bits) random_nrz.push_back(1'($urandom));
+    env.source.channel.place(random_nrz, timed_out.start_time);
+
+    // first part, wedge and resumed part
+    place_bits(plan, plan.writer.nrz, plan.start_time);
+    part_end         = plan.start_time + (plan.writer.nrz.size() + 2) * plan.samples_per_bit;
+    sector_servo     = longint'($ceil(part_end / 8.0)) + 1;
+    plan.servo_rise  = sector_servo;
+    plan.servo_fall  = sector_servo + SectorWedge;
+    plan.resync_time = 8.0 * plan.servo_fall - 2.0 * plan.samples_per_bit;
+    wedge_bits = int'($floor((plan.resync_time - 8.0 * sector_servo) / plan.samples_per_bit)) - 24;
+    repeat (wedge_bits) wedge_nrz.push_back(1'($urandom));
+    env.source.channel.place(wedge_nrz, 8.0 * sector_servo);
+    env.source.channel.place(plan.resync.nrz, plan.resync_time);
+    finish        = plan.resync_time + (plan.resync.nrz.size() + 2) * plan.samples_per_bit;
+    plan.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free   = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+
+    env.source.add(lead_words, 1'b1);
+    env.source.add(timed_out.servo_rise - timed_out.gate_rise, 1'b1, 1'b1);
+    env.source.add(length, 1'b1, 1'b1, 1'b1);
+    env.source.add(1, 1'b1, 1'b1);
+    env.source.add(low, 1'b1);
+    env.source.add(sector_servo - rise, 1'b1, 1'b1);
+    env.source.add(SectorWedge, 1'b1, 1'b1, 1'b1);
+    env.source.add(plan.gate_end - plan.servo_fall, 1'b1, 1'b1);
+    env.source.add(16, 1'b1);
+    plans.push_back(timed_out);
+    plans.push_back(plan);
+
+    // VGA field for the second start, written during the first search
+    vga = zone_setup[z].vga + 1;
+    wait_for_word(timed_out.gate_rise + 1);
+    zone_setup[z].vga = vga;
+    write_live(nrc_off_zone_cfg(z), zone_cfg_word(z));
+    if (env.word >= last_window) fail_test($sformatf("%s: VGA written too late", what));
+
+    wait_for_word(timed_out.servo_rise - 1);
+    if (find_window == 0 && (env.model.acq_attempt == null || !env.model.acq_timed_out ||
+                             env.model.timeout_slot != last_window + SlotLag))
+      fail_test($sformatf("%s: the model has no timeout in slot w_e + 12 before the wedge", what));
+    if (find_window > 0 && (env.model.acq_attempt == null || env.model.acq_timed_out))
+      fail_test($sformatf("%s: the model has no find before the wedge", what));
+
+    finish_plans();
+    check_vga_model(timed_out.gate_rise - 8, plan.gate_end, what);
+    if (find_window == 0) check_vga_code(rise + 2, rise + 16, vga, {what, ", second start"});
+    loads_of(plan, found);
+    if (find_window == 0 && found.size() != 2)
+      fail_test($sformatf("%s: %0d loads in the split sector", what, found.size()));
+    check_loop_registers(what);
+    $display("late_wedge_restart: %s, w_e %0d, wedge %0d to %0d, rise %0d, %0d loads from word %0d",
+             what, last_window, timed_out.servo_rise, servo_fall - 1, rise, found.size(),
+             (found.size() > 0) ? found[0].word : -1);
+    env.model.word_log.delete();
+  endtask
+
+  // +late_zone, +late_after, +late_length, +late_low and +late_find run one
+  // case
+  virtual task body();
+    int z = Zones - 1;
+    int after = 2;
+    int length = 1;
+    int low = 1;
+    int find_window = 0;
+    bit one_case;
+    string what;
+
+    setup_loops();
+    preset_on_read = 1'b1;
+    pre_timeout    = Timeout;
+    sector_bits    = 600;
+    split_bits     = 300;
+    program_sync();
+    env.reg_write(nrc_off_pre_timeout(), pre_timeout);
+    env.reg_write(nrc_off_agc_gain(), 32'd0);
+    fork
+      trace_vga();
+    join_none
+
+    one_case = $value$plusargs("late_zone=%d", z);
+    one_case |= $value$plusargs("late_after=%d", after);
+    one_case |= $value$plusargs("late_length=%d", length);
+    one_case |= $value$plusargs("late_low=%d", low);
+    one_case |= $value$plusargs("late_find=%d", find_window);
+    if (one_case) begin
+      what = $sformatf("zone %0d, wedge of %0d words from w_e + %0d, %0d low, find window %0d", z,
+                       length, after, low, find_window);
+      run_case(z, after, length, low, find_window, what);
+    end else begin
+      run_case(Zones - 1, 2, 1, 1, 0, "zone 15, wedge on w_e + 2, one low word");
+      run_case(Zones - 1, 1, 7, 5, 0, "zone 15, wedge from w_e + 1 to w_e + 7, five low words");
+      run_case(Zones - 1, 4, 3, 2, 0, "zone 15, wedge from w_e + 4 to w_e + 6, two low words");
+      run_case(8, 4, 2, 3, 0, "zone 8, wedge from w_e + 4 to w_e + 5, three low words");
+      run_case(5, 6, 1, 1, 0, "zone 5, wedge on w_e + 6, one low word");
+      run_case(Zones - 1, 1, 2, 3, Timeout - 3,
+               "zone 15, find in window 7, wedge from w_e + 1 to w_e + 2, three low words");
+    end
+  endtask
+
+endclass
+
+// =============================================================================
 // CTRL.ZONE written during a sector, the next sector in the new zone
 // =============================================================================
 // The zone-0 packet completes after the write, so it must leave the
@@ -1383,6 +1576,7 @@ function automatic nrc_test_base create_acq_test(string name);
   nrc_test_zone_write_next_sector zone_write_next_sector;
   nrc_test_vga_agc_off_zone_write vga_agc_off_zone_write;
   nrc_test_tone_update_saturation tone_update_saturation;
+  nrc_test_late_wedge_restart   late_wedge_restart;
   case (name)
     "gate_sweep": begin
       gate_sweep = new();
@@ -1435,6 +1629,10 @@ function automatic nrc_test_base create_acq_test(string name);
     "tone_update_saturation": begin
       tone_update_saturation = new();
       return tone_update_saturation;
+    end
+    "late_wedge_restart": begin
+      late_wedge_restart = new();
+      return late_wedge_restart;
     end
     default: begin
       nrc_test_base test = create_servo_test(name);
