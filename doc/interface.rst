@@ -214,8 +214,41 @@ processes, not on the live port. A bit takes the sideband of the word in
 which the NCO produced it.
 
 The read gate rises within 8 bits of the start of the preamble and stays high
-until the pad that follows the data has been read. The servo gate is high for
-the whole servo wedge.
+until the pad that follows the data has been read (section `Recorded
+sector`_). The servo gate is high for the whole servo wedge.
+
+Recorded sector
+---------------
+
+A sector is recorded as a preamble, the sync mark of SYNC_CTRL.LENGTH bits,
+SECTOR_BITS data bits and 16 pad bits, in that order. Each field is written
+as the following table states, where ``b_j`` is the NRZ bit of bit cell *j*
+and the write precoder is the inverse of the postcoder that
+``CTRL.POSTCODER`` selects (section `Detector`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Written as
+   * - Preamble
+     - The 2T pattern (NRZ 1100 repeated), ``b_j = NOT b_{j-2}``
+   * - Sync mark
+     - SYNC_PATTERN through the precoder, first bit ``SYNC_PATTERN[L-1]``
+       (section `Sync mark`_)
+   * - Data
+     - Through the precoder, continuing from the mark
+   * - Pad
+     - The 2T pattern, ``b_j = NOT b_{j-2}``, continuing from the last two
+       data bits
+
+The pad must not be written as a pattern that the target maps to silence
+(for example coded zeros after a 1⊕D² precoder), because such a pad leaves a
+short error event of reduced distance at the end of the data. A split sector
+has the same pad after the last data bit of its first part, ahead of the
+wedge, for the same reason, and its resync preamble is written as the 2T
+pattern (section `Split sectors`_).
 
 VGA code and AFE
 ----------------
@@ -906,10 +939,11 @@ Split sectors
 -------------
 
 With ``SPLIT_BITS`` > 0 the framer holds the packet open after that many data
-bits. The servo gate must rise after those bits and 16 pad bits, or the
-packet ends with SERVO_EARLY. When the servo gate falls with the read gate
-still high, the machine resumes with Search and a phase-only load on the
-resume word, the first word with the servo gate low that is at least eight
+bits. The first part is followed by 16 pad bits, written as at the end of a
+sector (section `Recorded sector`_). The servo gate must rise after those
+bits and the pad, or the packet ends with SERVO_EARLY. When the servo gate
+falls with the read gate still high, the machine resumes with Search and a
+phase-only load on the resume word, the first word with the servo gate low that is at least eight
 words after the attempt's start word. The second mark is searched in
 ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where ``B'`` is the index of the
 first bit of the resume word. The resume uses the

@@ -45,13 +45,17 @@ fails a test that hangs. The benches are listed in the following table.
        drops and DROPPED, latency, wedge numbers
    * - ``tb_channel``
      - Channel and AFE classes
-     - Pulse peak, noise level, VGA delay, low-pass, sector format,
-       transition shift
+     - Pulse peak, noise level, VGA delay, low-pass, sector format and 2T
+       pad, transition shift
    * - ``tb_model``
      - Reference model alone
      - Coefficient table, noiseless detection, preset-phase sectors
 
-The channel classes write NRZ sectors through the precoder and form the read
+The channel classes write sectors in the format of the specification's
+section Recorded sector, with the preamble and the pad as the 2T pattern and
+the mark and data through the precoder of the postcoder mode in use. The
+plusarg ``+zero_pad`` writes the pad as coded zeros instead, for the study of
+the sector end with ``uc1_random +tail_snr``. The classes form the read
 signal from Lorentzian transitions with white noise, jitter and the
 nonlinear transition shift of the timing-synchronization thesis, section
 5.3.7. The AFE model applies the VGA code four words late, an optional
@@ -153,7 +157,10 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        (1,000 sectors, failures listed in the README), ``tb_top uc1_random
        233`` (one zone-1 sector 0.205 % slow with the gate 4 bits ahead of
        the preamble, pinned by ``+uc1_zone``, ``+uc1_offset`` and
-       ``+uc1_gate``)
+       ``+uc1_gate``), ``tb_top uc1_random`` 23 and 48 (32 sectors in zone
+       0, 0.2135 % slow, gate 5.5 bits ahead) and 15 and 61 (zone 5, 0.3865
+       % slow, gate 6.5 bits ahead), which fail by slips after the load and
+       are known issues
    * - Use case one with the PR4 target and taps at 30 dB, with the zone
        table at its reset values
      - ``tb_top uc1_pr4`` (32 sectors over every zone)

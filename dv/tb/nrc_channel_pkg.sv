@@ -50,6 +50,7 @@ package nrc_channel_pkg;
     int unsigned        sync_length       = 16;
     int unsigned        pad_bits          = 16;
     int                 precoder          = 2;
+    bit                 zero_pad;
 
     // results of the last write
     bit                 nrz          [$];
@@ -57,6 +58,13 @@ package nrc_channel_pkg;
     bit                 data         [$];
     int unsigned        sync_start;
     int unsigned        data_start;
+
+    // +zero_pad writes the pad as coded zeros, which the EPR4 target reads as
+    // silence, for the sector-end study of uc1_random. The pad sets how many
+    // transitions draw jitter, so every later noise draw of the run changes.
+    function new();
+      zero_pad = $test$plusargs("zero_pad");
+    endfunction
 
     function void write(const ref bit sector[$]);
       nrz.delete();
@@ -68,13 +76,22 @@ package nrc_channel_pkg;
       sync_start = preamble_bits;
       data_start = preamble_bits + sync_length;
 
-      // mark, data and pad
+      // mark and data
       for (int j = int'(sync_length) - 1; j >= 0; j--) coded.push_back(sync_pattern[j]);
       foreach (sector[j]) coded.push_back(sector[j]);
-      repeat (pad_bits) coded.push_back(1'b0);
+      if (zero_pad) repeat (pad_bits) coded.push_back(1'b0);
 
       // precoder state continues from the preamble
       foreach (coded[j]) nrz.push_back(precode(coded[j]));
+
+      // 2T pad in phase with the last two data bits
+      if (!zero_pad) begin
+        repeat (pad_bits) begin
+          bit value = ~nrz[nrz.size()-2];
+          coded.push_back(postcode(value));
+          nrz.push_back(value);
+        end
+      end
     endfunction
 
     function void write_random(int unsigned bits);
@@ -88,6 +105,16 @@ package nrc_channel_pkg;
       case (precoder)
         1:       return value ^ ((size >= 1) ? nrz[size-1] : 1'b0);
         2:       return value ^ ((size >= 2) ? nrz[size-2] : 1'b0);
+        default: return value;
+      endcase
+    endfunction
+
+    // coded bit of the next NRZ bit
+    function bit postcode(bit value);
+      int size = nrz.size();
+      case (precoder)
+        1:       return value ^ nrz[size-1];
+        2:       return value ^ nrz[size-2];
         default: return value;
       endcase
     endfunction

@@ -449,30 +449,6 @@ class nrc_loop_test extends nrc_test_base;
   // ===========================================================================
   // Sector end
   // ===========================================================================
-  // Random sector whose pad is written either as coded zeros (the usual
-  // writer) or, with +tone_pad, as coded ones. Coded zeros after the 1+D^2
-  // precoder leave an NRZ pattern with b(j) = b(j-2), which the EPR4 target
-  // maps to silence. Coded ones give the 2T tone. The channel draws a jitter
-  // value for every transition, so the noise of later sectors differs from a
-  // run with the usual pad.
-  function nrc_sector_writer sector_writer(int unsigned bits);
-    nrc_sector_writer writer;
-    bit               sector [$];
-    bit               data   [$];
-    if (!$test$plusargs("tone_pad")) return new_writer(bits);
-    writer              = new();
-    writer.sync_pattern = sync_pattern;
-    writer.sync_length  = sync_length;
-    writer.pad_bits     = 0;
-    writer.precoder     = postcoder;
-    repeat (bits) data.push_back(1'($urandom));
-    sector = data;
-    repeat (pad_bits) sector.push_back(1'b1);
-    writer.write(sector);
-    writer.data = data;
-    return writer;
-  endfunction
-
   // Bit index of every written bit the NCO sampled while the gate was high,
   // from the model's word log
   function void written_index(nrc_sector_plan plan, output longint index[int]);
@@ -652,7 +628,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
         offset = offset_given ? fixed_offset / 100.0 : random_offset(0.004);
       end
       plan = loop_plan(ExpectGood, offset, gate_given ? fixed_gate : random_offset(8.0));
-      plan.writer = sector_writer(sector_bits);
+      plan.writer = new_writer(sector_bits);
 
       // noise raised over the last 64 data bits and the pad
       if (tail_snr > 0.0) begin

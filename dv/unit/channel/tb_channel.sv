@@ -171,6 +171,11 @@ module tb_channel;
       foreach (writer.data[j]) begin
         if (writer.coded[writer.sync_length+j] != writer.data[j]) fail("data placement");
       end
+
+      // 2T pad
+      for (int j = writer.nrz.size() - writer.pad_bits; j < writer.nrz.size(); j++) begin
+        if (writer.nrz[j] == writer.nrz[j-2]) fail($sformatf("pad bit %0d is not 2T", j));
+      end
       if (writer.data_start != 128 + writer.sync_length) fail("data start");
     end
   endtask
