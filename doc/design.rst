@@ -1217,8 +1217,8 @@ Limits at 26 dB
 ---------------
 
 Over seeds 1 to 16 of ``make accept-uc1`` (16,000 random sectors at 26 dB
-with the reset table) 12 sectors fail. Their causes are given in the
-following table.
+with the reset table and the 2T pad) 7 sectors fail. Their causes are given
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1229,21 +1229,32 @@ following table.
      - Loads (% and bit)
    * - Slip in Acquire. The phase passes the peak of the S-curve within the
        first words of Acquire and walks to half a bit before the switch
-     - 3
-     - 0.149 to 0.214, 0.12 to 0.13
+     - 1
+     - 0.118, 0.08
    * - Slip in Track or at the switch. Acquire holds the phase 0.2 to 0.25
        bit from the sampling point, or holds a residual error with its
        proportional term, and the tracking set lets it go
-     - 6
-     - 0.103 to 0.177, 0.09 to 0.11
-   * - Two to four bit errors in Acquire at a phase excursion of 0.12 to
-       0.14 bit, no slip
      - 2
-     - 0.083 to 0.135, 0.03 to 0.08
-   * - Two bit errors in the last four data bits at a phase error of 0.03
-       bit
-     - 1
-     - 0.067, 0.06
+     - 0.150 and 0.187, 0.11
+   * - Four to twelve bit errors in Acquire at a phase excursion of 0.14 to
+       0.25 bit, no slip
+     - 4
+     - 0.004 to 0.139, 0.02 to 0.09
+
+A pad of coded zeros after the 1⊕D² precoder is silence to the EPR4 target,
+so an error that flips both interleaves from the last data bits onward
+changes the target output only over the boundary. It is a short error event
+of reduced distance at the end of the data, which the 2T pad removes. With
+the noise raised to 18 dB over the last 64 data bits and the pad
+(``uc1_random +seed=3 +sectors=1000 +keep_going +tail_snr=18``), a pad of
+coded zeros (``+zero_pad``) gives 115 errors in the last two data bits of
+2,000 against 1,293 of 62,000 in the 62 bits before, and the 2T pad gives 37
+of 2,000 against 1,158 of 62,000. With the pad of coded zeros the same 16
+seeds failed 12 sectors, one of them with two errors in its last four data
+bits at a phase error of 0.03 bit. The pad changes the noise draws of every
+later sector, so the other failures are a new sample of the same causes.
+The example sectors, the handoff and the gain sets below were measured
+with the pad of coded zeros.
 
 The S-curve of the Mueller-Muller detector has little slope beyond about
 0.2 bit at 26 dB. A load that leaves 0.145 % and -0.098 bit in zone 0
