@@ -17,8 +17,8 @@ errors is the reference. It prints one line
 and a verdict. N counts the data bits of the sectors the block framed
 correctly. A sector delivered short (a missed mark, a late false one or a
 cut attempt) or whose bits match the written data better at a shifted
-position (an early false mark) failed acquisition or framing, which is not a
-detection error, so it is left out of the ratio. Such sectors are reported
+position (a false mark that leaves the packet whole) failed acquisition or
+framing, which is not a detection error, so it is left out of the ratio. Such sectors are reported
 beside it in a SECTORS line with their written, delivered and wrong bits,
 and that line also counts every delivered bit of every sector, at its
 delivered position, for both receivers.
@@ -47,7 +47,9 @@ from gen_coef import build_table  # noqa: E402
 TAPS = 10
 SINC_HALF = 32
 RATIO_LIMIT = 1.3
-SHIFT_SPAN = 40
+# A false mark can lie anywhere in the sync window, so the shift search
+# covers more than its width
+SHIFT_SPAN = 256
 SHIFT_BITS = 512
 COEF_SHIFT = 8
 UNIT_TAP_SHIFT = 5
