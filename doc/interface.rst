@@ -943,8 +943,8 @@ bits. The first part is followed by 16 pad bits, written as at the end of a
 sector (section `Recorded sector`_). The servo gate must rise after those
 bits and the pad, or the packet ends with SERVO_EARLY. When the servo gate
 falls with the read gate still high, the machine resumes with Search and a
-phase-only load on the resume word, the first word with the servo gate low that is at least eight
-words after the attempt's start word. The second mark is searched in
+phase-only load on the resume word, the first word with the servo gate low
+that is at least eight words after the attempt's start word. The second mark is searched in
 ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where ``B'`` is the index of the
 first bit of the resume word. The resume uses the
 zone's RES_COUNT windows, and the second mark is considered only from the
