@@ -80,8 +80,8 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.035 % (zone 0), 0.026 bit and 0.038 % (zone 7), 0.023 bit and 0.034 % (zone 15) | `make accept-acq` |
 | Acquisition at 20 dB, 1,000 attempts a point | reported | 221 failed (zone 0, 10 with no load), 96 (zone 7, 4 with no load), 47 (zone 15); 0.047, 0.044 and 0.032 bit, 0.069, 0.071 and 0.060 % rms | `make accept-acq` |
 | Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.62, 1.72, 1.64 % (zones 0, 7, 15); 20 dB: 2.57 % (zone 7), 2.55 % (zone 15), zone 0 slips | `make test` (`track_jitter`) |
-| BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.92 (zone 0), 0.85 (zone 7), 3.47 (zone 15); 19, 0 and 1 of 489 sectors lost to the sync mark, reported beside the ratio. Two sectors in zone 0, one in zone 7 and one in zone 15 are framed 58 to 71 bits late on a false mark, beyond the 40-bit shift search of `ber_float.py`, and their 2,018 to 2,075 errors each are counted in the ratio; in zone 15 they are 2,068 of the 3,246 | `make accept-ber BER_ARGS=+preset` |
-| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 8.4 (zone 0), 25.4 (zone 7), 83.8 (zone 15); jitter 0.20, 0.11 and 0.085 bit rms; 38, 5 and 3 of 489 sectors failed | `make accept-ber` |
+| BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.67 (zone 0), 0.46 (zone 7), 1.27 (zone 15); 25, 1 and 2 of 489 sectors lost to the sync mark (a missed mark or a false one), reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
+| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 8.3 (zone 0), 25.0 (zone 7), 81.5 (zone 15); jitter 0.20, 0.11 and 0.085 bit rms; 43, 6 and 4 of 489 sectors failed | `make accept-ber` |
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
@@ -120,7 +120,7 @@ The open items are the following.
 | Item | State |
 |---|---|
 | Use case one acceptance | `make accept-uc1` fails 7 of 16,000 sectors over seeds 1 to 16 (seed 1 to seed 16: 1, 0, 1, 1, 0, 1, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0). Three slip after loads of 0.118 to 0.187 % and 0.08 to 0.11 bit, one of them in Acquire. The phase passes the peak of the Mueller-Muller S-curve before the loop answers and stays 0.2 to 0.25 bit out, where the detector has almost no slope at 26 dB, so neither Acquire nor Track pulls it back. Four make four to twelve bit errors at phase excursions of 0.14 to 0.25 bit in Acquire. A frequency handoff at the gain switch does not remove them (design notes, section Limits at 26 dB). The spread of the load is the lever, widest in zones 1 and 2, whose eight windows span 68 and 72 bits; more windows there need a DELAY above 2 and 4, which the delay and latency budget does not allow. `uc1_random` 23 and 48 (zone 0, 0.2135 % slow, gate 5.5 bits early) and 15 and 61 (zone 5, 0.3865 % slow, gate 6.5 bits early) fail for the same reason |
-| 20 dB operation | With the closed loops at 20 dB the BER is 8 to 84 times the floating-point receiver's and the jitter 0.09 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
+| 20 dB operation | With the closed loops at 20 dB the BER is 8 to 82 times the floating-point receiver's and the jitter 0.09 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 221, 96 and 47 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
