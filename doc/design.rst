@@ -805,7 +805,10 @@ come from the reference. It interpolates with a 64-tap sinc, which passes the
 noise between the bit-rate and the sample-rate Nyquist frequencies into the
 bit-rate samples, while the fitted table attenuates that band. In zone 15 the
 two frequencies nearly coincide, so the ratio there measures the
-interpolator alone.
+interpolator alone. These runs wrote the pad as coded zeros and counted a
+false mark only within 40 bits of the true one, so a sector framed further
+off stayed in the ratio. The README gives the figures of the present format
+and script.
 
 Two fraction bits are the fewest at which zone 0 stops changing (one
 fraction bit adds 1.5 % there), and the range of the ADC is the smallest at
