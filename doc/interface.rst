@@ -695,7 +695,8 @@ those of the timing loop. The update for the word in slot *t* lands at edge
 10. In Search each window whose magnitude passes the threshold updates ``A =
 sat_u16(A + sat_16(((TONE_TARGET - mag) · kt) >>> et))`` at the twelfth edge
 after the capture edge of the word that holds the window's last sample.
-Windows after the find make no tone update. A start on word *w* that loads the zone step (section `Starts and the held
+Windows after the find make no tone update, unless a start drops the find
+(section `Restarts`_). A start on word *w* that loads the zone step (section `Starts and the held
 frequency`_) loads ``A = 256·VGA`` from the zone's VGA field at edge *w* + 1. When two
 updates of ``A`` land on one edge, the start's load wins over both others
 and the tone update wins over the decision-directed one, and the losing
@@ -1040,7 +1041,8 @@ An attempt starts on word *w* when all of the following hold:
 * the sideband of word *w* has the read gate high and the servo gate low,
 * the read gate has been seen low since the previous attempt started (or
   since reset, which counts as a low read gate),
-* *w* is at least eight words after the previous start or resume word,
+* *w* is at least eight words after the previous start or resume word
+  (section `Restarts`_ gives the one exception, after a late wedge),
 * neither CTRL.ZONE, PHASE_PRESET, SECTOR_BITS, SPLIT_BITS nor any field
   of the selected zone changed at the capture edge of word *w*, *w* - 1 or
   *w* - 2,
@@ -1124,6 +1126,23 @@ load that is applied sets ``P``, ``B`` and ``F`` before the new attempt's
 start slot, so a start that keeps the held frequency keeps the values of
 that load. A tone update of ``A`` from a window of the previous search uses
 that search's TONE_TARGET.
+
+A late wedge is the wedge of a split sector that rises on a word whose slot
+comes after slot ``w_e + 12`` of the open search, where ``w_e`` is the word
+that holds the last sample of the search's window number PRE_TIMEOUT. If the
+search times out, the timeout has ended the attempt in slot ``w_e + 12`` and
+the wedge leaves no resume, so the spacing of the next start counts from
+the previous start. If the search finds in a window whose last sample is in
+word ``w_f``, the wedge suspends the attempt, but the block learns of the
+find only at the capture edge of word ``w_f + 9``. When the read gate falls
+after the resume and the next start comes on word ``w_f + 9`` or earlier,
+that start is spaced from the previous start alone and not from the resume
+word. A start on word ``w_f + 8`` or earlier also drops the find. The
+windows after the find then make their tone updates, the attempt ends by
+the timeout of its window number PRE_TIMEOUT in slot ``w_e + 12``, and its
+packet is NO_PREAMBLE (rule 0 of section `Packet outcome`_). A start on word
+``w_f + 9`` keeps the find, the suspend and the resume of the attempt, and
+from word ``w_f + 10`` on the resume word holds starts as usual.
 
 The outcome of a zone or register write depends on where it is applied, as
 given in the following table. The loop gains follow the slot rule of

@@ -117,6 +117,7 @@ class nrc_model;
   // start rules
   localparam int BeginSpacing = 8;
   localparam int ChangeHold = 3;
+  localparam int ResultWords = 9;
   localparam int RecentWords = 128;
   localparam int FlightMax = 8;
   localparam longint AttemptWords = longint'(1) << 19;
@@ -229,6 +230,21 @@ class nrc_model;
   logic             [ 7:0] start_vga;
   longint                  timeout_slot;
   nrc_slot_event           slot_events         [   $];
+
+  // find of the open search, and a wedge after its timeout slot
+  nrc_slot_event           find_load;
+  longint                  find_word;
+  longint                  search_last_word;
+  longint                  after_find_words    [   $];
+  longint                  after_find_tones    [   $];
+  nrc_slot_event           late_load;
+  nrc_model_attempt        late_attempt;
+  longint                  late_find_word;
+  longint                  late_timeout_slot;
+  longint                  late_start_word;
+  bit                      late_resumed;
+  longint                  late_tone_words     [   $];
+  longint                  late_tones          [   $];
 
   // correlator
   longint                  search_sample;
@@ -448,6 +464,8 @@ class nrc_model;
     gain_load_pending = 0;
     start_vga = 8'd128;
     timeout_slot = -1;
+    find_load = null;
+    late_load = null;
 
     acq_state = StateIdle;
     current_held = 0;
@@ -917,6 +935,7 @@ class nrc_model;
       end else if (!read_held || servo_gate) begin
         bit ended = acq_timed_out && w + delay_used > timeout_slot;
         if (read_held && !ended && acq_attempt.split() && !acq_suspended) begin
+          if (find_load != null && w + delay_used > search_last_word + FoundDelay) late_wedge();
           acq_suspended = 1;
           acq_wedge = 1;
           acq_timed_out = 0;
@@ -935,10 +954,20 @@ class nrc_model;
     if (searching) correlate(w);
   endfunction
 
+  // A resume after a late wedge holds no start until the find is known.
   function bit start_allowed(longint w);
-    if (w < begin_word + BeginSpacing) return 0;
+    longint spacing_from = begin_word;
+    if (late_load != null && late_resumed && w <= late_find_word + ResultWords)
+      spacing_from = late_start_word;
+    if (w < spacing_from + BeginSpacing) return 0;
     if (w < change_word + ChangeHold) return 0;
     return recent_ends.size() < FlightMax;
+  endfunction
+
+  // PRE_TIMEOUT of zero is taken as one window.
+  function int pre_timeout();
+    int timeout = int'(regs[AddrPreTimeout][7:0]);
+    return (timeout == 0) ? 1 : timeout;
   endfunction
 
   function nrc_slot_event schedule(longint slot, nrc_slot_kind_e kind, nrc_model_attempt attempt);
@@ -964,6 +993,7 @@ class nrc_model;
   function void acq_resume(longint w);
     nrc_slot_event event_item = schedule(w + delay_used, SlotResume, acq_attempt);
     begin_word = w;
+    if (late_load != null && late_attempt == acq_attempt) late_resumed = 1;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
@@ -986,6 +1016,9 @@ class nrc_model;
     // framer frees an entry is not defined, so a quick run of them can be
     // held in the RTL and not here.
     armed = 0;
+    if (late_load != null && late_resumed && w < late_find_word + ResultWords) void_late_find();
+    late_load = null;
+    find_load = null;
     begin_word = w;
     acq_start_word = w;
     low_pending = 1;
@@ -1030,6 +1063,9 @@ class nrc_model;
   // The search word itself may hold samples from before the preamble.
   function void begin_search(longint w, int count);
     searching = 1;
+    find_load = null;
+    after_find_words.delete();
+    after_find_tones.delete();
     search_count = count;
     search_sample = 8 * (w + 1);
     window_fill = 0;
@@ -1051,6 +1087,7 @@ class nrc_model;
     longint      magnitude;
     int          psi;
     bit          hit;
+    longint      tone = 0;
     int          timeout;
 
     if (8 * w < search_sample) return;
@@ -1071,7 +1108,30 @@ class nrc_model;
     nrc_ref_acq::remove_image(window_re, window_im, image_re, image_im, window_size, y_re, y_im);
     nrc_ref_acq::cordic(y_re, y_im, magnitude, psi);
     windows_done++;
-    hit  = magnitude >= acq_attempt.pre_thresh;
+    hit = magnitude >= acq_attempt.pre_thresh;
+    if (hit) begin
+      logic [31:0] agc = regs[AddrAgcGain];
+      longint target = acq_attempt.tone_target;
+      tone = nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
+    end
+    window_fill = 0;
+    window_re   = 0;
+    window_im   = 0;
+    image_re    = 0;
+    image_im    = 0;
+
+    // Windows after a find, up to the last window of the search, are kept
+    // aside, because a start that drops the find gives them their tone
+    // updates.
+    if (find_load != null) begin
+      if (hit) begin
+        after_find_words.push_back(w);
+        after_find_tones.push_back(tone);
+      end
+      if (windows_done >= pre_timeout()) searching = 0;
+      return;
+    end
+
     hits = hit ? hits + 1 : 0;
     psi_history.push_back(psi);
     magnitude_history.push_back(magnitude);
@@ -1083,26 +1143,16 @@ class nrc_model;
     end
     magnitude_last = int'(magnitude);
     if (hit) begin
-      logic [31:0] agc = regs[AddrAgcGain];
-      longint target = acq_attempt.tone_target;
       word_tone_hit[slot_of(w)] = 1;
-      word_tone[slot_of(w)] =
-          nrc_sat(((target - magnitude) * longint'(agc[23:16])) >>> agc[28:24], 16);
+      word_tone[slot_of(w)] = tone;
     end
-    window_fill = 0;
-    window_re   = 0;
-    window_im   = 0;
-    image_re    = 0;
-    image_im    = 0;
 
     // found, else timed out
     if (hits >= search_count) begin
       schedule_load(w, search_count, tone_inc);
       return;
     end
-    // PRE_TIMEOUT of zero is taken as one window.
-    timeout = int'(regs[AddrPreTimeout][7:0]);
-    if (timeout == 0) timeout = 1;
+    timeout = pre_timeout();
     if (windows_done >= timeout) begin
       void'(schedule(w + FoundDelay, SlotTimeout, acq_attempt));
       searching = 0;
@@ -1137,7 +1187,44 @@ class nrc_model;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
     event_item.freq_measured =
         nrc_ref_acq::freq_add(acq_attempt.zone_step, event_item.sigma, window_size);
-    searching = 0;
+    if (windows_done >= pre_timeout()) searching = 0;
+    find_load = event_item;
+    find_word = w;
+    search_last_word = (search_sample + longint'(pre_timeout()) * window_size) / 8 - 1;
+  endfunction
+
+  // The search has formed its last window before the wedge, and that
+  // window's timeout slot comes before the wedge's, so the wedge holds only
+  // because of the find.
+  function void late_wedge();
+    late_load = find_load;
+    late_attempt = acq_attempt;
+    late_find_word = find_word;
+    late_timeout_slot = search_last_word + FoundDelay;
+    late_start_word = acq_start_word;
+    late_resumed = 0;
+    late_tone_words = after_find_words;
+    late_tones = after_find_tones;
+  endfunction
+
+  // A start before the find is known turns the find into a timeout of the
+  // last window, which ends the attempt ahead of its wedge.
+  function void void_late_find();
+    nrc_slot_event kept[$];
+    nrc_slot_event timeout_item;
+    foreach (slot_events[i]) if (slot_events[i] != late_load) kept.push_back(slot_events[i]);
+    slot_events = kept;
+    timeout_item = new();
+    timeout_item.slot = late_timeout_slot;
+    timeout_item.kind = SlotTimeout;
+    timeout_item.attempt = late_attempt;
+    timeout_item.cause = CauseNone;
+    timeout_item.part = 0;
+    slot_events.push_back(timeout_item);
+    foreach (late_tone_words[i]) begin
+      word_tone_hit[slot_of(late_tone_words[i])] = 1;
+      word_tone[slot_of(late_tone_words[i])] = late_tones[i];
+    end
   endfunction
 
   // ===========================================================================
