@@ -1057,14 +1057,21 @@ endclass
 // words and rises over a split sector, whose start must come on the rise
 // word. The zone's VGA field is raised by one code during the first search,
 // so vga_code_o shows the word of the second start. With find_window set, a
-// preamble tone from the start of the run makes that window the find
-// instead, and the wedge then suspends the attempt and its resume holds the
-// next start, as the model says.
+// preamble tone makes that window the find, whose last sample is in word
+// w_f. The wedge then suspends the attempt, but a start on w_f + 9 or earlier
+// is spaced from the first start alone, and one on w_f + 8 or earlier drops
+// the find, so the first packet is NO_PREAMBLE. A later start waits for eight
+// words after the resume word.
 class nrc_test_late_wedge_restart extends nrc_acq_test;
 
   localparam int Timeout = 10;
   localparam int SlotLag = 12;
   localparam int SectorWedge = 20;
+
+  // tone gain under test, zero unless +late_agc is given
+  bit late_agc;
+  // PRE_TIMEOUT other than the one the wedge is placed against
+  bit late_timeout;
 
   function new();
     snr_db = 30.0;
@@ -1083,6 +1090,10 @@ class nrc_test_late_wedge_restart extends nrc_acq_test;
     longint         servo_fall;
     longint         rise;
     longint         sector_servo;
+    longint         found_end;
+    longint         start_expected;
+    int             first_cause;
+    string          report;
     real            spb;
     real            part_end;
     real            finish;
@@ -1112,6 +1123,14 @@ class nrc_test_late_wedge_restart extends nrc_acq_test;
     timed_out.servo_fall = servo_fall;
     timed_out.gate_end = servo_fall + 1;
     rise = timed_out.gate_end + low;
+
+    // second start and first packet by the late-wedge rule
+    found_end = last_window - longint'(window_words) * (Timeout - find_window);
+    start_expected = rise;
+    first_cause = CauseNoPreamble;
+    if (find_window > 0 && rise > found_end + 8) first_cause = CauseServoEarly;
+    if (find_window > 0 && rise > found_end + 9 && rise < servo_fall + 8)
+      start_expected = servo_fall + 8;
 
     // split sector from 1 to 5 bits before the rise
     second_kind = (find_window > 0) ? ExpectAny : ExpectGood;
@@ -1183,19 +1202,30 @@ class nrc_test_late_wedge_restart extends nrc_acq_test;
 
     finish_plans();
     check_vga_model(timed_out.gate_rise - 8, plan.gate_end, what);
-    if (find_window == 0) check_vga_code(rise + 2, rise + 16, vga, {what, ", second start"});
+    if (!late_agc && !late_timeout) begin
+      check_vga_code(timed_out.gate_rise + 2, start_expected + 1, vga - 1, {what, ", first start"});
+      check_vga_code(start_expected + 2, start_expected + 16, vga, {what, ", second start"});
+    end
+    if (!late_timeout) expect_cause(plans.size() - 2, env.scoreboard.packets[$-1], first_cause);
     loads_of(plan, found);
     if (find_window == 0 && found.size() != 2)
       fail_test($sformatf("%s: %0d loads in the split sector", what, found.size()));
     check_loop_registers(what);
-    $display("late_wedge_restart: %s, w_e %0d, wedge %0d to %0d, rise %0d, %0d loads from word %0d",
-             what, last_window, timed_out.servo_rise, servo_fall - 1, rise, found.size(),
-             (found.size() > 0) ? found[0].word : -1);
+    report = $sformatf("late_wedge_restart: %s, w_e %0d, w_f %0d, wedge %0d to %0d", what,
+                       last_window, (find_window > 0) ? found_end : -1, timed_out.servo_rise,
+                       servo_fall - 1);
+    report = {report, $sformatf(", rise %0d, start %0d", rise, start_expected)};
+    report = {report, $sformatf(", %0d loads from word %0d", found.size(),
+                                (found.size() > 0) ? found[0].word : -1)};
+    $display("%s", report);
     env.model.word_log.delete();
   endtask
 
   // +late_zone, +late_after, +late_length, +late_low and +late_find run one
-  // case
+  // case. +late_agc sets AGC_GAIN (hex), so that the windows after a dropped
+  // find show their tone updates. +late_timeout sets PRE_TIMEOUT while the
+  // wedge stays placed against window 10, and the checks that assume a late
+  // wedge are then left to the model.
   virtual task body();
     int z = Zones - 1;
     int after = 2;
@@ -1213,6 +1243,17 @@ class nrc_test_late_wedge_restart extends nrc_acq_test;
     program_sync();
     env.reg_write(nrc_off_pre_timeout(), pre_timeout);
     env.reg_write(nrc_off_agc_gain(), 32'd0);
+    begin
+      logic [31:0] value;
+      if ($value$plusargs("late_agc=%h", value)) begin
+        late_agc = 1'b1;
+        env.reg_write(nrc_off_agc_gain(), value);
+      end
+      if ($value$plusargs("late_timeout=%d", value)) begin
+        late_timeout = 1'b1;
+        env.reg_write(nrc_off_pre_timeout(), value);
+      end
+    end
     fork
       trace_vga();
     join_none
@@ -1234,6 +1275,11 @@ class nrc_test_late_wedge_restart extends nrc_acq_test;
       run_case(5, 6, 1, 1, 0, "zone 5, wedge on w_e + 6, one low word");
       run_case(Zones - 1, 1, 2, 3, Timeout - 3,
                "zone 15, find in window 7, wedge from w_e + 1 to w_e + 2, three low words");
+      run_case(Zones - 1, 1, 1, 1, Timeout, "zone 15, find in window 10, rise on w_f + 4");
+      run_case(12, 2, 1, 2, Timeout - 1, "zone 12, find in window 9, rise on w_f + 8");
+      run_case(8, 4, 1, 3, Timeout, "zone 8, find in window 10, rise on w_f + 9");
+      run_case(Zones - 1, 1, 3, 5, Timeout, "zone 15, find in window 10, rise on w_f + 10");
+      run_case(Zones - 2, 1, 1, 1, Timeout - 2, "zone 14, find in window 8, rise on w_f + 8");
     end
   endtask
 

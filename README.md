@@ -124,7 +124,6 @@ The open items are the following.
 | Acquisition at 20 dB | 266, 101 and 39 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 18 in zone 0 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
-| Start after a late wedge of a search that finds | A wedge that rises after the load word of a search's last window and before that window's result suspends the attempt only when the search finds, and the block learns the result nine words after the window ends. A start that comes after the resume of such a wedge and before the result is taken on its rise word, and the suspended search then ends by its timeout. When that search finds, the specification and the model keep the find and the resume and hold the start until eight words after the resume word. The case needs a find in the last windows of a search, a wedge within eight words of its last window and a read gate that falls and rises before the result. The test list does not cover it, and `late_wedge_restart` with `+late_find=10 +late_after=1 +late_length=1 +late_low=1` shows it (the first packet ends NO_PREAMBLE, the model's SERVO_EARLY) |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
