@@ -173,22 +173,30 @@ module nrc_nco
   // Bit count
   // ===========================================================================
   // The count arrives late from the phase adders. Only the low nibble adds it,
-  // and its carry picks an upper part that was incremented in parallel.
+  // and its carry picks between the upper part and a registered copy of the
+  // upper part plus one, because synthesis otherwise moves the increment
+  // behind the select.
   bit_index_t                              bit_count_q;
+  logic       [IndexWidth-1:LowCountWidth] high_plus_q;
   logic       [           LowCountWidth:0] low_sum;
+  logic                                    carry;
   logic       [IndexWidth-1:LowCountWidth] high_next;
   bit_index_t                              bit_count_d;
 
   assign low_sum = {1'b0, bit_count_q[LowCountWidth-1:0]} + (LowCountWidth + 1)'(count);
-  assign high_next = low_sum[LowCountWidth] ? bit_count_q[IndexWidth-1:LowCountWidth] + 1'b1
-                                            : bit_count_q[IndexWidth-1:LowCountWidth];
+  assign carry = low_sum[LowCountWidth];
+  assign high_next = carry ? high_plus_q : bit_count_q[IndexWidth-1:LowCountWidth];
   assign bit_count_d = {high_next, low_sum[LowCountWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bit_count_q <= '0;
+      high_plus_q <= (IndexWidth - LowCountWidth)'(1);
     end else if (running_q) begin
       bit_count_q <= bit_count_d;
+      if (carry) begin
+        high_plus_q <= high_plus_q + 1'b1;
+      end
     end
   end
 
@@ -238,6 +246,7 @@ module nrc_nco
   `NRC_ASSUME(FlywheelStepInRange_M,
               !running_q || (flywheel_step_i >= StepMin && flywheel_step_i <= StepMax))
   `NRC_ASSUME(LoopStateKnown_M, loop_i != LoopRsvd)
+  `NRC_ASSERT(HighPlusOne_A, high_plus_q == bit_count_q[IndexWidth-1:LowCountWidth] + 1'b1)
   `NRC_ASSERT(HeldStepKept_A, (running_q && hold_i && !load) |=> $stable(step_q))
   `NRC_COVER(LoadTaken_C, load)
   `NRC_COVER(FullWord_C, running_q && count == lane_count_t'(Lanes))
