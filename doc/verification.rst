@@ -229,8 +229,9 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top split_search_timeout`` (zones 1 and 10)
    * - Wedge slotted after the timeout slot of a start search that timed
        out, then a read-gate rise: in zone 15 (DELAY 12, PRE_TIMEOUT 10,
-       ZONE_THRESH 15000, EPR4 with U = 9, 30 dB) a one-word wedge on
-       w_e + 2 and a rise on w_e + 5 into a split sector, 32 cases, and in
+       ZONE_THRESH 15000, EPR4 with the unit of its taps, 30 dB) a one-word
+       wedge on w_e + 2 and a rise on w_e + 5 into a split sector, 32 cases,
+       and in
        every zone of DELAY 6 to 12 every wedge of 1 to 7 words from the
        first slot after the timeout slot to word w_e + 8 with a rise 1 to 6
        words after the servo fall. The start on the rise word is seen on

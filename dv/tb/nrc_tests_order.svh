@@ -376,7 +376,6 @@ class nrc_test_timeout_wedge extends nrc_order_test;
   localparam int Zone = 15;
   localparam int Cases = 32;
   localparam int Threshold = 15000;
-  localparam int Unit = 9;
   localparam int WedgeWords = 20;
 
   task run_case(int index);
@@ -424,8 +423,6 @@ class nrc_test_timeout_wedge extends nrc_order_test;
   virtual task body();
     first_vga = 112;
     setup_order();
-    eq_case.unit = Unit;
-    env.reg_write(nrc_off_target(), target_word());
     zone_setup[Zone].pre_thresh = Threshold;
     write_zone_entry(Zone);
     for (int i = 0; i < Cases; i++) run_case(i);
