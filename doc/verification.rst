@@ -236,7 +236,11 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        first slot after the timeout slot to word w_e + 8 with a rise 1 to 6
        words after the servo fall. The start on the rise word is seen on
        ``vga_code_o`` (the VGA preset changes between the two starts), the
-       model's start against the rule, packets and codes against the model
+       model's start against the rule, packets and codes against the model.
+       In about one case in 640 the random data ahead of the preamble passes
+       the threshold in a run of windows, so that case's first search finds
+       and the case tests no timeout (seed 15, case 21). The listed seeds
+       have no such case, and the test does not yet redraw it
      - ``tb_top timeout_wedge``, ``tb_top timeout_wedge_sweep``
        (``+keep_going`` judges every case and prints the count)
    * - Wedges slotted one before, on and one after the slot of a timeout
