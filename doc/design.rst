@@ -237,8 +237,11 @@ Such a result is judged against the run, window count, threshold and tone
 target of its own search, and the fit keeps the previous search's window
 count, zone step and required phase for eight cycles after the entry. The
 search part gives the fit the previous search's window size for the same
-eight cycles. Because entries are eight words apart, only windows of the
-previous search can still be in flight at an entry. The first window of the new search
+eight cycles. The correlator takes the reference phase of a window's load
+word in cycle ``c_E + 2`` and carries it with the vector, because an entry
+on word *E* + 2 restarts the reference from the next cycle on. Because
+entries are eight words apart, only windows of the previous search can
+still be in flight at an entry. The first window of the new search
 reaches the fit later than that. A find of the previous attempt therefore
 still reaches its load slot, where the slot part applies it when the
 attempt's end lies in a later slot, as it does with a long delay in use.

@@ -862,7 +862,8 @@ taps in use at the start, which are the live taps as they stand after the
 capture edge of the start word. The CORDIC takes ``4096·Ht`` and ``256·He``, because the
 vectors are small integers and the iteration would otherwise lose their
 angle to rounding. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
-``theta_L`` is the reference phase at ``n_L``, and ``rho = (4·D) mod 2^16``
+``theta_L`` is the reference phase at ``n_L`` of the search that found, also
+when the next search has already begun, and ``rho = (4·D) mod 2^16``
 (UQ0.16 of a bit), the load word uses
 
 .. code-block:: text

@@ -54,8 +54,8 @@ module nrc_correlator
   localparam int unsigned CleanShift = 12;
   localparam int unsigned LeadWidth = DelayWidth + 1;
   localparam int unsigned PendingDepth = 8;
-  // the vector of a window ending in word E enters the CORDIC in cycle c_E+3
-  localparam int unsigned VectorLead = 3;
+  // the load phase of a window ending in word E is taken in cycle c_E+2
+  localparam int unsigned ThetaLead = 2;
 
   localparam logic [TableIndexWidth-1:0] QuarterTurn = TableIndexWidth'(ToneEntries / 4);
   localparam logic signed [MagWidth-1:0] CleanMax = {1'b0, {(MagWidth - 1) {1'b1}}};
@@ -332,6 +332,8 @@ module nrc_correlator
   phase_t                                   lead_step_q;
   logic signed [               LeadWidth:0] lead_words;
   logic        [            AngleWidth-1:0] load_theta;
+  logic        [            AngleWidth-1:0] load_theta_q;
+  logic                                     theta_take;
   pending_t                                 pending_in;
   pending_t                                 pending_out;
   logic                                     pending_empty;
@@ -358,20 +360,27 @@ module nrc_correlator
       .delta_o (delta_o)
   );
 
-  // reference phase at lane 0 of the load word, from the phase of word E+3
-  assign lead_words = $signed({2'b00, load_lead_i}) - (LeadWidth + 1)'(VectorLead);
+  // Reference phase at lane 0 of the load word, from the phase of word E+2.
+  // A search entry on word E+2 restarts the reference from word E+3 on, while
+  // a find of the previous search still needs that search's reference. The
+  // phase is therefore taken in cycle c_E+2 and held for the vector.
+  assign lead_words = $signed({2'b00, load_lead_i}) - (LeadWidth + 1)'(ThetaLead);
+  assign load_theta = AngleWidth'((word_phase_q + lead_step_q) >> (ToneWidth - AngleWidth));
+  assign theta_take = control_2_q.valid && control_2_q.window_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_step_q <= '0;
+      lead_step_q  <= '0;
+      load_theta_q <= '0;
     end else begin
       lead_step_q <= phase_t'(lead_words) * word_step;
+      if (theta_take) begin
+        load_theta_q <= load_theta;
+      end
     end
   end
 
-  assign load_theta = AngleWidth'((word_phase_q + lead_step_q) >> (ToneWidth - AngleWidth));
-
-  assign pending_in = '{aux: !clean_valid_q, tag: control_3_tag_q, theta: load_theta};
+  assign pending_in = '{aux: !clean_valid_q, tag: control_3_tag_q, theta: load_theta_q};
 
   nrc_fifo #(
       .Width($bits(pending_t)),
@@ -415,6 +424,7 @@ module nrc_correlator
   `NRC_ASSERT(MagnitudeFits_A, !cordic_valid || (cordic_mag[MagWidth+1:MagWidth] == '0))
   `NRC_ASSERT(ResultHasTag_A, !cordic_valid || !pending_empty)
   `NRC_ASSERT(TagRoom_A, !(vector_valid && pending_full))
+  `NRC_ASSERT(NoEntryAfterWindowEnd_A, theta_take |-> !$past(search_first_i))
   `NRC_ASSERT(TagsWithinLatency_A, pending_count <= ($bits(pending_count))'(PendingDepth - 1))
 
 endmodule
