@@ -855,7 +855,11 @@ sets are therefore designed for a damping of 1.0 at the weaker of the two
 detectors at 20 dB, and their phase margins are checked at all four detector
 gains (both targets at 20 and 30 dB). The damping rises with the square root
 of the detector gain at higher SNR. The measured detector gains are listed in
-the following table, in phase-term units per bit per bit of phase.
+the following table, in phase-term units per bit per bit of phase. They were
+measured before the interpolator and equalizer rounding that ``loop_gains.py``
+now takes from ``eq_taps.py``. The script as it stands measures other values
+(zone 0, EPR4, 20 dB: 35.7 against the 22.3 below), and the table and the
+reset gains derived from it have not been regenerated.
 
 .. list-table::
    :header-rows: 1
