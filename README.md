@@ -119,11 +119,13 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` fails 7 of 16,000 sectors over seeds 1 to 16 (seed 1 to seed 16: 1, 0, 1, 1, 0, 1, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0). Three slip after loads of 0.118 to 0.187 % and 0.08 to 0.11 bit, one of them in Acquire. The phase passes the peak of the Mueller-Muller S-curve before the loop answers and stays 0.2 to 0.25 bit out, where the detector has almost no slope at 26 dB, so neither Acquire nor Track pulls it back. Four make four to twelve bit errors at phase excursions of 0.14 to 0.25 bit in Acquire. A frequency handoff at the gain switch does not remove them (design notes, section Limits at 26 dB). The spread of the load is the lever, widest in zones 1 and 2, whose eight windows span 68 and 72 bits; more windows there need a DELAY above 2 and 4, which the delay and latency budget does not allow. `uc1_random` 23 and 48 (zone 0, 0.2135 % slow, gate 5.5 bits early) and 15 and 61 (zone 5, 0.3865 % slow, gate 6.5 bits early) fail for the same reason |
+| Use case one acceptance | `make accept-uc1` fails 7 of 16,000 sectors over seeds 1 to 16 (seed 1 to seed 16: 1, 0, 1, 1, 0, 1, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0). Three slip after loads of 0.118 to 0.187 % and 0.08 to 0.11 bit, one of them in Acquire. The phase passes the peak of the Mueller-Muller S-curve before the loop answers and stays 0.2 to 0.25 bit out, where the detector has almost no slope at 26 dB, so neither Acquire nor Track pulls it back. Four make four to twelve bit errors at phase excursions of 0.14 to 0.25 bit in Acquire. A frequency handoff at the gain switch does not remove them (design notes, section Limits at 26 dB). The spread of the load is the lever, widest in zones 1 and 2, whose eight windows span 68 and 72 bits; more windows there need a DELAY above 2 and 4, which the delay and latency budget does not allow. `uc1_random` 23 and 48 (zone 0, 0.2135 % slow, gate 5.5 bits early), 15 and 61 (zone 5, 0.3865 % slow, gate 6.5 bits early) and the random `uc1_random 2` (a zone-2 sector whose load left 0.2345 %) fail for the same reason |
 | 20 dB operation | With the closed loops at 20 dB the BER is 8 to 82 times the floating-point receiver's and the jitter 0.09 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 221, 96 and 47 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
+| Detector-gain table | The detector gains in the design notes, from which the reset loop gains were derived, were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3), and neither the table nor the gains have been regenerated |
+| Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
