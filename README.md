@@ -99,18 +99,21 @@ and BC corners after routing, and hold slack the worse of both.
 | Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | DRC | Cells | Core (um2) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|
 | `nrc_det_engine` (one of six) | +337.4 | 0 | +27.7 | 0 | 24,307 | 7,423 | 41.2 % | Routed, met |
-| `nrc_nco` | +114.4 | 0 | +33.0 | 0 | 6,252 | 1,671 | 41.4 % | Routed, met |
+| `nrc_nco` | +145.2 | 0 | +38.2 | 0 | 6,413 | 1,733 | 41.3 % | Routed, met |
 | `nrc_frontend` | +649.6 | 0 | +34.3 | 0 | 2,002 | 493 | 47.4 % | Routed, met |
 | `nrc_skid` | +297.3 | 0 | +29.6 | 0 | 3,831 | 1,204 | 42.5 % | Routed, met |
 | `nrc_compactor` | +979.5 | 0 | +32.3 | 0 | 1,054 | 283 | 43.5 % | Routed, met |
 | `nrc_apb_bridge` | +973.2 | 0 | +28.5 | 0 | 750 | 184 | 50.7 % | Routed, met, both clocks at 2.5 ns |
-| `nrc_acq_slot` | -163.4 | -5,223.0 | +23.7 | 0 | 6,539 | 4,462 | 16.9 % | Routed. Setup fails only on 358 paths from an input port to an output port, which the two port budgets leave 0.5 ns; one attempt |
+| `nrc_acq_slot` | -114.2 | -29,347.3 | +23.7 | 0 | 6,882 | 4,943 | 15.7 % | Routed. Setup fails on 367 endpoints; the worst path runs from the `tag_i` input port to the `event_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,382 ps; second attempt |
 | `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
-| `nrc_acq_front` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route at -452 ps, whose worst path runs from the `cfg_i` input port to the `tag_o` output port; one attempt |
+| `nrc_acq_front` | | | | not routed | | | 40 % | Not laid out in its landed form. The runs of two earlier versions were stopped when the RTL changed (the first in timing repair after global route at -234 ps, on paths from the `cfg_i` input port to the `tag_o` output port), and the run of the landed RTL was stopped in synthesis to free memory for the whole-design synthesis |
 | `nrc_regfile` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route at -310 ps, whose worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port; in the whole design both ends are bridge flops and the path meets; one attempt |
-| `nrc_delay_line`, `nrc_det_merge` | | | | | | | | Stopped in detailed route and global route to free memory for the units above |
-| `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp`, `nrc_det_dispatch`, `nrc_det_postcoder` | | | | | | | | Not run |
+| `nrc_delay_line` | +109.1 | 0 | +23.3 | 0 | 5,513 | 1,497 | 45.3 % | Routed, met |
+| `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
+| `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
+| `nrc_det_merge` | | | | | | | | Stopped in its first detailed-route iteration (5,628 violations left) to free memory for the changed units |
+| `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp` | | | | | | | | Not run |
 
 ## Known issues
 
