@@ -73,7 +73,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 |---|---|---|---|
 | ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 16,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
-| Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21 words in zones 0 to 15 with the reset delays, measured in every zone; above 10 words in every zone | `make test` (`loop_delay_zones`) |
+| Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21 words in zones 0 to 15 with the reset delays, measured in every zone at `vga_code_o` through the gain update of the disturbed word, which the specification places on the edge of its NCO update; above 10 words in every zone | `make test` (`loop_delay_zones`) |
 | Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 7 of 16,000 sectors fail over seeds 1 to 16 (0 to 3 a seed; seeds 1, 3, 4 and 6 fail one, seed 10 three, the other eleven pass; known issues) | `make accept-uc1` |
 | Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
 | Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
