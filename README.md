@@ -108,7 +108,7 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
 | `nrc_acq_front` | | | | not routed | | | 40 % | Not laid out in its landed form. The runs of two earlier versions were stopped when the RTL changed (the first in timing repair after global route at -234 ps, on paths from the `cfg_i` input port to the `tag_o` output port), and the run of the landed RTL was stopped in synthesis to free memory for the whole-design synthesis |
-| `nrc_regfile` | | | | not routed | | | 40 % | Unfinished when these figures were taken: timing repair after global route at -310 ps, whose worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port; in the whole design both ends are bridge flops and the path meets; one attempt |
+| `nrc_regfile` | -273.7 | -7,298.6 | +28.9 | 0 | 39,907 | 10,279 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,217 ps; second attempt |
 | `nrc_delay_line` | +109.1 | 0 | +23.3 | 0 | 5,513 | 1,497 | 45.3 % | Routed, met |
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
