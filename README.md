@@ -99,7 +99,7 @@ and BC corners after routing, and hold slack the worse of both.
 | Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | DRC | Cells | Core (um2) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|
 | `nrc_det_engine` (one of six) | +337.4 | 0 | +27.7 | 0 | 24,307 | 7,423 | 41.2 % | Routed, met |
-| `nrc_nco` | +145.2 | 0 | +38.2 | 0 | 6,413 | 1,733 | 41.3 % | Routed, met |
+| `nrc_nco` | +203.7 | 0 | +29.5 | 0 | 6,370 | 1,733 | 41.3 % | Routed, met |
 | `nrc_frontend` | +649.6 | 0 | +34.3 | 0 | 2,002 | 493 | 47.4 % | Routed, met |
 | `nrc_skid` | +297.3 | 0 | +29.6 | 0 | 3,831 | 1,204 | 42.5 % | Routed, met |
 | `nrc_compactor` | +979.5 | 0 | +32.3 | 0 | 1,054 | 283 | 43.5 % | Routed, met |
