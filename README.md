@@ -133,7 +133,7 @@ The open items are the following.
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Seven units are routed with no violation and met (`make pnr`). The acquisition slot unit is routed but misses setup on input-to-output port paths of the unit run. The acquisition front and the register file were not finished when these figures were taken (table above), the timing loop stopped in an earlier run, and the delay line and the detector merge were stopped to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator, the interpolator, the detector dispatch and the postcoder were not run. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Ten units are routed with no violation and met (`make pnr`): the detector engine, dispatch and postcoder, the NCO, the front end, the delay line, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops. The acquisition front was not laid out in its landed form (table above), the timing loop stopped in an earlier run, and the detector merge was stopped in detailed route to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator and the interpolator were not run. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
