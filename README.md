@@ -87,9 +87,9 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 97.4 % of lines, 95.9 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
-| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | -43.0 ps on 5 endpoints (acquisition front to the NCO bit count, known issues); every other group meets, the clock crossings by +1,353 ps and +2,223 ps against their one-period bounds | `make synth` |
+| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | -42.7 ps on 3 endpoints (register-file zone field through the acquisition front's zone compare and start to the NCO, known issues); every other group meets, the clock crossings by +1,377.9 ps and +2,197.4 ps against their one-period bounds | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 432,631 cells, 36,704 flops, 55,745 um2 | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 438,232 cells, 36,789 flops, 56,290 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
@@ -99,7 +99,7 @@ and BC corners after routing, and hold slack the worse of both.
 | Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | DRC | Cells | Core (um2) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|
 | `nrc_det_engine` (one of six) | +337.4 | 0 | +27.7 | 0 | 24,307 | 7,423 | 41.2 % | Routed, met |
-| `nrc_nco` | +203.7 | 0 | +29.5 | 0 | 6,370 | 1,733 | 41.3 % | Routed, met |
+| `nrc_nco` | +145.2 | 0 | +38.2 | 0 | 6,413 | 1,733 | 41.3 % | Routed, met |
 | `nrc_frontend` | +649.6 | 0 | +34.3 | 0 | 2,002 | 493 | 47.4 % | Routed, met |
 | `nrc_skid` | +297.3 | 0 | +29.6 | 0 | 3,831 | 1,204 | 42.5 % | Routed, met |
 | `nrc_compactor` | +979.5 | 0 | +32.3 | 0 | 1,054 | 283 | 43.5 % | Routed, met |
@@ -131,7 +131,7 @@ The open items are the following.
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
-| Whole-design timing | With both clocks at 2.5 ns, 5 endpoints fail setup by up to 43.0 ps at the WC corner after synthesis, on a 53-cell path from the acquisition front's attempt-in-flight head through the start decision and the NCO positions to the NCO bit count. It is not fixed |
+| Whole-design timing | With both clocks at 2.5 ns, 3 endpoints fail setup by up to 42.7 ps at the WC corner after synthesis, on a 49-cell path from a zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part into the NCO's load select, lane count and the carry that steps its upper-count copy. Taking the start from flops and registering the upper count plus one moved the miss from -43.0 ps (5 endpoints) through -97.2 ps (11) to this figure; a further variant that stepped the copy a word later measured -69.7 ps, and between runs of unchanged RTL the other groups moved by up to 140 ps (the servo CORDIC from +121.3 to -18.7 ps), so the figure is that of the landed RTL's run. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
 | Layout | Ten units are routed with no violation and met (`make pnr`): the detector engine, dispatch and postcoder, the NCO, the front end, the delay line, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops. The acquisition front was not laid out in its landed form (table above), the timing loop stopped in an earlier run, and the detector merge was stopped in detailed route to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator and the interpolator were not run. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
