@@ -131,7 +131,7 @@ The open items are the following.
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
-| Whole-design timing | With both clocks at 2.5 ns, 3 endpoints fail setup by up to 42.7 ps at the WC corner after synthesis, on a 49-cell path from a zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part into the NCO's load select, lane count and the carry that steps its upper-count copy. Taking the start from flops and registering the upper count plus one moved the miss from -43.0 ps (5 endpoints) through -97.2 ps (11) to this figure; a further variant that stepped the copy a word later measured -69.7 ps, and between runs of unchanged RTL the other groups moved by up to 140 ps (the servo CORDIC from +121.3 to -18.7 ps), so the figure is that of the landed RTL's run. It is not fixed |
+| Whole-design timing | With both clocks at 2.5 ns, 3 endpoints fail setup by up to 42.7 ps at the WC corner after synthesis, on a 49-cell path from a zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part into the NCO's load select, lane count and the carry that steps its upper-count copy. Taking the start from flops and registering the upper count plus one moved the miss from -43.0 ps (5 endpoints) through -97.2 ps (11) to this figure; a further variant that stepped the copy a word later measured -69.7 ps, and between that run and the landed RTL's, which differ only in the NCO, groups whose RTL is the same moved by up to 140 ps (the servo CORDIC from +121.3 to -18.7 ps), so the figure is that of the landed RTL's run. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
 | Layout | Ten units are routed with no violation and met (`make pnr`): the detector engine, dispatch and postcoder, the NCO, the front end, the delay line, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops. The acquisition front was not laid out in its landed form (table above), the timing loop stopped in an earlier run, and the detector merge was stopped in detailed route to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator and the interpolator were not run. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
