@@ -1557,8 +1557,8 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-The whole design synthesizes to 432,631 cells with 36,704 flops and
-55,745 um2 of cell area, with both clocks at 2.5 ns. Five setup endpoints
+The whole design synthesizes to 438,232 cells with 36,789 flops and
+56,290 um2 of cell area, with both clocks at 2.5 ns. Three setup endpoints
 fail at the WC corner, all in the path group of the NCO, and no hold
 endpoint fails at either corner. Timing after synthesis uses ideal clocks
 and no wire load, and the recovery and removal checks of the reset pins are
@@ -1575,48 +1575,59 @@ path of each group is given in the following table.
      - Setup slack (ps)
      - Worst path
    * - ``u_nco``
-     - -43.0
-     - The acquisition front's attempt-in-flight head through the start decision and the NCO positions to the bit count, 53 cells deep, 5 failing endpoints
-   * - ``clk_i (other units)``
-     - +5.2
-     - Within the servo estimator's CORDIC
+     - -42.7
+     - A zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part to the NCO's load select, lane count and upper-count copy, 49 cells deep, 3 failing endpoints
    * - ``u_acq``
-     - +16.3
-     - Correlator image sum to the cleaned window sum
-   * - ``u_interp``
-     - +243.3
-     - Acquisition front's attempt-in-flight head to the interpolator pair sums
+     - +41.5
+     - Within the correlator CORDIC
+   * - ``clk_i (other units)``
+     - +121.3
+     - Within the servo estimator's CORDIC
    * - ``u_det``
-     - +406.4
-     - Engine joint sums to another engine's result register
-   * - ``u_frontend``
-     - +500.4
-     - DC estimate update
+     - +394.3
+     - Engine joint sums to the engine's result register
+   * - ``u_interp``
+     - +412.2
+     - Delay line output to the interpolator pair sums
    * - ``u_framer``
-     - +584.3
-     - Bit count to the beat queue
+     - +480.9
+     - Event queue read pointer to the attempt records
+   * - ``u_frontend``
+     - +591.3
+     - DC estimate update
    * - ``u_equalizer``
-     - +620.4
+     - +736.2
      - Pair sums to the equalizer output
    * - ``u_regfile``
-     - +946.6
+     - +1,060.2
      - Framer pointer to the interrupt flags
    * - ``u_skid``
-     - +1,100.0
+     - +1,081.0
      - TREADY to the beat queue
    * - pclk_i to clk_i
-     - +1,353.1
+     - +1,377.9
      - Bridge address through the register file's write decode and zone select to the configuration register, against the 2,500 ps bound
    * - clk_i to pclk_i
-     - +2,222.9
+     - +2,197.4
      - Bridge response to PRDATA, against the 2,500 ps bound
    * - Hold, BC corner
      - +28.3
      - Within the correlator CORDIC
 
-The failing path of the NCO group is not fixed and is listed among the
-known issues. The register-file read and write paths meet inside the whole
-design with the crossing bounds.
+The start of an attempt reaches the NCO in its own word, through the delay
+line at DELAY 0 and the slot part, and the NCO's load select, lane count and
+bit count follow it in the same cycle. The acquisition front therefore takes
+every term of the start that is known a word ahead from one flop, and only
+the gates, the room flag and the compare of the zone fields against their
+registered copy stay in series. The NCO keeps the upper part of its bit
+count plus one in a register, so that the carry of the low nibble selects
+between two registers. The compare of about 250 zone-field bits and the
+NCO's load path still leave the three endpoints above failing, and this is
+listed among the known issues. The failing paths and the slack of the other
+groups move by tens of picoseconds between synthesis runs of nearly equal
+RTL, because the technology mapping restructures the flattened design. The
+register-file read and write paths meet inside the whole design with the
+crossing bounds.
 
 The paths that fail in the unit runs of the acquisition unit, the timing
 loop and the register file start or end at unit ports whose budgets do not
