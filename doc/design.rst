@@ -1588,7 +1588,7 @@ path of each group is given in the following table.
      - Engine joint sums to the engine's result register
    * - ``u_interp``
      - +412.2
-     - Delay line output to the interpolator pair sums
+     - Delay line's delay setting to the interpolator pair sums
    * - ``u_framer``
      - +480.9
      - Event queue read pointer to the attempt records
