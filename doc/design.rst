@@ -1720,17 +1720,18 @@ including its port budgets.
      - Positions formed twice, for a running word and a load word, to take
        the load off the phase path
    * - ``nrc_acq``
-     - 96,492
-     - 7,061
-     - 12,166
+     - 95,437
+     - 7,084
+     - 12,089
      - 47,370
-     - 2.04
-     - −387.3
+     - 2.02
+     - −242.3
      - Correlator, cosine-table lookups, fit, 16-entry event queue that
        carries 116 bits of attempt settings in every entry (section
        `Excess`_). The estimate is that of the unit before the first-window
-       tests and the restart rules. The failing paths start at the unit's
-       ``cfg_i`` input
+       tests and the restart rules, and the run that of the unit before the
+       correlator's held load phase (16 flops). The failing paths start at
+       the unit's ``cfg_i`` input
    * - ``nrc_det_engine``
      - 23,178
      - 1,599
