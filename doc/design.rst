@@ -1724,7 +1724,7 @@ including its port budgets.
      - 7,084
      - 12,089
      - 47,370
-     - 2.02
+     - 2.01
      - −242.3
      - Correlator, cosine-table lookups, fit, 16-entry event queue that
        carries 116 bits of attempt settings in every entry (section
