@@ -871,10 +871,49 @@ when the next search has already begun, and ``rho = (4·D) mod 2^16``
    P_{w_L} = (rho · S) >> 16
 
 so a preamble at exactly half a bit loads ``P = S/2``, one defined outcome.
+
+A load that sets ``F = dF`` (after a start that loaded the zone step, or a
+load that rejected the held frequency) is refined from the windows that
+follow the finding window, when the zone's REFINE field ``K`` is not zero
+(values above 4 act as 4). The refinement takes the ``K`` windows ``m = W``
+to ``W + K - 1`` of the same search. It is made only when each of them hits,
+each lies within the search's PRE_TIMEOUT windows and ends before the
+attempt's gate event, and the find has not been dropped (section
+`Restarts`_). With ``w_r`` the word that holds the last sample of window
+``W + K - 1``, it is applied in slot ``s_R = w_r + 13``, which holds word
+``w_R = w_r + 13 - D_u``. The refined fit keeps the origin ``psi_0`` and the
+``k`` of the load's fit, and uses the ``V' = W - k + K`` windows ``m = k``
+to ``W + K - 1``:
+
+.. code-block:: text
+
+   S1'    = sum over m = k to W + K - 1 of d_m
+   S2'    = sum over m = k to W + K - 1 of (2·(m - k) - V' + 1)·d_m
+   sigma' = (S2' · RW') >>> 16
+   mean'  = (S1' · VW') >>> 16
+   psi_R' = psi_0 + mean' + ((sigma' · (n_R - n_c')) >>> log2(N))   mod 2^16
+   psi_R  = psi_0 + mean  + ((sigma  · (n_R - n_c))  >>> log2(N))   mod 2^16
+   dpsi   = clamp(sext_16(psi_R' - psi_R), -4096, 4095)
+   kick   = -((((S_z · S_z) >> 20) · dpsi) >>> 19)
+   dF'    = -((((S_z · S_z) >> 20) · sigma') >>> (8 + log2(N)))
+
+``RW'`` and ``VW'`` are ``RW`` and ``VW`` for ``V'`` windows, ``n_c'`` is the
+first sample of window ``k`` plus ``N·V'/2``, and ``n_R = 8·w_R``. ``psi_R``
+is the load's own line at ``n_R``, which the NCO has followed since the load
+because no word between them is active. The step of slot ``s_R`` is
+``clamp(B + (F >>> 8) + kick)``, with ``F`` before the refinement, and ``F =
+dF'`` applies from slot ``s_R + 1`` onward. The kick moves every later bit by
+about ``4·dpsi/2^16`` of a bit, spread over the bits of slot ``s_R``, so no
+bit is dropped or repeated. STATUS.LOAD_REFINED tells whether the last load
+was refined.
+
 The load word and the word after it stay in Load, because their phase terms
-straddle the jump in phase. The machine is then in Acquire until ACQ_BITS
-bits have passed, counted from the first bit of the load word, and moves to
-Track.
+straddle the jump in phase. After a load that can be refined (``K`` not
+zero and ``F = dF`` set), every word up to the one in slot ``w_e + K·N/8 +
+14`` stays in Load, whether the refinement is made or not, so the loop takes
+no phase term from the words that the refinement corrects. The machine is
+then in Acquire until ACQ_BITS bits have passed, counted from the first bit
+of the load word, and moves to Track.
 
 CORDIC
 ------
@@ -1140,7 +1179,9 @@ load or a timeout ends the attempt, and the load or timeout is dropped. A
 load or a timeout whose slot comes after its attempt was suspended by a
 wedge or ended is dropped. When the gate event in that slot is the wedge of
 a split sector, the attempt is suspended and the load or timeout is
-dropped. LOAD_HELD changes only at a preamble load.
+dropped. A refinement whose slot comes at or after its attempt's gate event
+or wedge is dropped. LOAD_HELD changes only at a preamble load, and
+LOAD_REFINED is cleared at every preamble load and set by a refinement.
 
 Restarts
 ~~~~~~~~
@@ -1448,7 +1489,8 @@ unmapped.
        inside a packet. [2] HOLD, an overflow end beat is waiting.
        [6:4] ACQ_STATE (0 Idle, 1 Preset, 2 Search, 3 Load, 4 Acquire,
        5 Track, 6 Wedge) of the word the NCO is processing. [7] FREQ_VALID.
-       [8] LOAD_HELD. [15:12] DELAY, the delay in use ``D_u``
+       [8] LOAD_HELD. [9] LOAD_REFINED. [15:12] DELAY, the delay in use
+       ``D_u``
    * - 0x084
      - NCO_STEP
      - RO
@@ -1532,7 +1574,8 @@ unmapped.
      - RW
      - [7:0] VGA preset, [8] WIN32 (windows of 32 samples, else 16),
        [15:12] WIN_COUNT, windows at a start, [19:16] RES_COUNT, windows at
-       a resume (2 to 15 each), [27:24] DELAY, delay line words (0 to 12)
+       a resume (2 to 15 each), [27:24] DELAY, delay line words (0 to 12),
+       [30:28] REFINE, windows of the load refinement (0 to 4)
    * - 0x108 + 32z
      - ZONE_TONEz
      - RW
@@ -1614,96 +1657,115 @@ to zero.
 The per-zone reset values are given in the following table. The loop gains
 are those derived for the nine-slot loop, with their phase margins held for
 the detector gains of both the PR4 and the EPR4 target at PW50/T 2.0 from
-20 to 30 dB, and the window counts and delays keep the load ahead of the sync
-mark within the 64-word latency bound.
+20 to 30 dB, the window counts and delays keep the load ahead of the sync
+mark within the 64-word latency bound, and the refinement windows end a
+word before the end of the preamble when the read gate rises 8 bits into
+it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 14 29 29
+   :widths: 10 14 12 12 26 26
 
    * - Zone
      - WIN_COUNT
      - DELAY
+     - REFINE
      - ZONE_ACQz
      - ZONE_TRKz
    * - 0
      - 10
      - 5
+     - 4
      - 0x1E8C1FE3
      - 0x008C00E3
    * - 1
      - 8
      - 2
+     - 4
      - 0x1EC61FC4
      - 0x00C600C4
    * - 2
      - 8
+     - 4
      - 4
      - 0x1EC91FB0
      - 0x00C900B0
    * - 3
      - 8
      - 5
+     - 4
      - 0x1EC01F95
      - 0x00C00095
    * - 4
      - 8
      - 6
+     - 3
      - 0x1EBA00FF
      - 0x00BA01FF
    * - 5
      - 7
      - 7
+     - 3
      - 0x1EA400E1
      - 0x1F920096
    * - 6
      - 7
      - 7
+     - 3
      - 0x1E9C00BD
      - 0x1F8A01FC
    * - 7
      - 7
      - 8
+     - 2
      - 0x1E8C00AA
      - 0x00FA01E3
    * - 8
      - 7
      - 9
+     - 2
      - 0x1E8C0097
      - 0x00FB01CA
    * - 9
      - 7
      - 9
+     - 2
      - 0x1FCB01F6
      - 0x1F8201C5
    * - 10
      - 6
      - 10
+     - 2
      - 0x1FDE01EF
      - 0x00C701A0
    * - 11
      - 6
      - 10
+     - 2
      - 0x1FC901D7
      - 0x00B2018F
    * - 12
      - 6
      - 11
+     - 2
      - 0x1FA301AF
      - 0x00D1018C
    * - 13
      - 6
      - 11
+     - 1
      - 0x1FA201AE
      - 0x009002E8
    * - 14
      - 6
      - 12
+     - 1
      - 0x1F8A0195
      - 0x00B202EF
    * - 15
      - 6
      - 12
+     - 1
      - 0x1F990192
      - 0x008902C3
 
