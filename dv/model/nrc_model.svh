@@ -68,6 +68,11 @@ class nrc_model_attempt;
     return (zone_cfg[27:24] > DelayMax) ? DelayMax : int'(zone_cfg[27:24]);
   endfunction
 
+  // A REFINE above four acts as four.
+  function int refine_windows();
+    return (zone_cfg[30:28] > RefineMax) ? RefineMax : int'(zone_cfg[30:28]);
+  endfunction
+
   function logic [31:0] gains(int state);
     return (state == StateAcquire) ? acq_gains : trk_gains;
   endfunction
@@ -83,7 +88,8 @@ typedef enum int {
   SlotResume,
   SlotStart,
   SlotLoad,
-  SlotTimeout
+  SlotTimeout,
+  SlotRefine
 } nrc_slot_kind_e;
 
 class nrc_slot_event;
@@ -104,6 +110,18 @@ class nrc_slot_event;
   int               required;
   int               rho;
   longint           freq_measured;
+  int               fit_psi     [$];
+  longint           fit_first;
+  int               fit_size;
+  // refinement of the load event above
+  nrc_slot_event    refined_load;
+  longint           refine_word;
+  longint           refine_sigma;
+  int               line_psi;
+  int               refine_psi;
+  int               refine_dpsi;
+  longint           refine_kick;
+  longint           freq_refined;
 endclass
 
 // =============================================================================
@@ -246,6 +264,11 @@ class nrc_model;
   longint                  late_tone_words     [   $];
   longint                  late_tones          [   $];
 
+  // windows after the find for the load refinement
+  int                      refine_wanted;
+  bit                      refine_broken;
+  int                      refine_history      [   $];
+
   // correlator
   longint                  search_sample;
   int                      window_size;
@@ -278,6 +301,9 @@ class nrc_model;
   longint                  acquire_slot;
   longint                  acq_end;
   bit                      last_load_held;
+  bit                      last_load_refined;
+  nrc_slot_event           refine_load;
+  longint                  refine_kick_now;
   int unsigned             last_load_phase;
   int unsigned             last_load_magnitude;
   nrc_load_t               loads               [   $];
@@ -474,6 +500,11 @@ class nrc_model;
     freq_next = 0;
     acquire_slot = -1;
     last_load_held = 0;
+    last_load_refined = 0;
+    refine_load = null;
+    refine_kick_now = 0;
+    refine_wanted = 0;
+    refine_broken = 0;
     last_load_phase = 0;
     last_load_magnitude = 0;
     lock_due = -1;
@@ -501,11 +532,13 @@ class nrc_model;
     return 32'((64'd1 << 28) / (16 + z) + 1) >> 1;
   endfunction
 
-  // VGA 128, RES_COUNT 6, WIN_COUNT and DELAY from the reset table
+  // VGA 128, RES_COUNT 6, WIN_COUNT, DELAY and REFINE from the reset table
   static function logic [31:0] zone_cfg_reset(int z);
     int delay[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
     int windows[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
-    return (32'(delay[z]) << 24) | (32'h6 << 16) | (32'(windows[z]) << 12) | 32'h0000_0080;
+    int refine[16] = '{4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1};
+    return (32'(refine[z]) << 28) | (32'(delay[z]) << 24) | (32'h6 << 16) |
+           (32'(windows[z]) << 12) | 32'h0000_0080;
   endfunction
 
   static function logic [31:0] zone_acq_reset(int z);
@@ -562,7 +595,7 @@ class nrc_model;
     if (addr >= AddrZoneStep && addr < AddrZoneStep + ZoneStride * Zones) begin
       case ((addr - AddrZoneStep) % ZoneStride)
         'h00, 'h08, 'h14, 'h18: return 32'h00FF_FFFF;
-        'h04:                   return 32'h0F0F_F1FF;
+        'h04:                   return 32'h7F0F_F1FF;
         'h0C, 'h10:             return 32'h1FFF_1FFF;
         default:                return '0;
       endcase
@@ -703,7 +736,8 @@ class nrc_model;
     return {
       16'd0,
       4'(delay_used),
-      3'd0,
+      2'd0,
+      last_load_refined,
       last_load_held,
       freq_valid,
       3'(acq_state),
@@ -997,7 +1031,7 @@ class nrc_model;
     event_item.preset = preset_mode();
     acq_wedge = 0;
     if (!preset_mode()) begin
-      begin_search(w, acq_attempt.resume_windows());
+      begin_search(w, acq_attempt.resume_windows(), 0);
     end
   endfunction
 
@@ -1051,7 +1085,7 @@ class nrc_model;
     event_item.start_held = start_held;
     if (ctrl[4]) return;
 
-    begin_search(w, attempt.start_windows());
+    begin_search(w, attempt.start_windows(), attempt.refine_windows());
     target_now(f);
     taps_at(w, g);
     required = nrc_ref_acq::required_phase(f, g, int'(regs[AddrPhaseAdj][15:0]));
@@ -1060,12 +1094,17 @@ class nrc_model;
   // ===========================================================================
   // Preamble correlator
   // ===========================================================================
-  // The search word itself may hold samples from before the preamble.
-  function void begin_search(longint w, int count);
+  // The search word itself may hold samples from before the preamble. A
+  // resume loads the phase alone, so its search keeps no windows for a
+  // refinement.
+  function void begin_search(longint w, int count, int refine);
     searching = 1;
     find_load = null;
     after_find_words.delete();
     after_find_tones.delete();
+    refine_wanted = refine;
+    refine_broken = 0;
+    refine_history.delete();
     search_count = count;
     search_sample = 8 * (w + 1);
     window_fill = 0;
@@ -1122,11 +1161,16 @@ class nrc_model;
 
     // Windows after a find, up to the last window of the search, are kept
     // aside, because a start that drops the find gives them their tone
-    // updates.
+    // updates. The first REFINE of them refine the load when each one hits.
     if (find_load != null) begin
       if (hit) begin
         after_find_words.push_back(w);
         after_find_tones.push_back(tone);
+      end
+      if (!hit) refine_broken = 1;
+      if (!refine_broken && refine_history.size() < refine_wanted) begin
+        refine_history.push_back(psi);
+        if (refine_history.size() == refine_wanted) schedule_refine(w);
       end
       if (windows_done >= pre_timeout()) searching = 0;
       return;
@@ -1187,10 +1231,38 @@ class nrc_model;
     event_item.rho = nrc_ref_acq::bit_offset(required, event_item.psi, int'(theta));
     event_item.freq_measured =
         nrc_ref_acq::freq_add(acq_attempt.zone_step, event_item.sigma, window_size);
+    event_item.fit_psi = psi;
+    event_item.fit_first = first;
+    event_item.fit_size = window_size;
     if (windows_done >= pre_timeout()) searching = 0;
     find_load = event_item;
     find_word = w;
     search_last_word = (search_sample + longint'(pre_timeout()) * window_size) / 8 - 1;
+  endfunction
+
+  // Refit over the run and the windows after the find, applied in slot
+  // w + 13. Both lines are taken at lane 0 of the word in that slot.
+  function void schedule_refine(longint w);
+    nrc_slot_event load = find_load;
+    nrc_slot_event event_item = schedule(w + RefineDelay, SlotRefine, acq_attempt);
+    int            psi                                                             [$];
+    longint        sample;
+    longint        sigma_line;
+
+    event_item.refined_load = load;
+    event_item.refine_word = w + RefineDelay - delay_used;
+    sample = 8 * event_item.refine_word;
+    psi = load.fit_psi;
+    foreach (refine_history[i]) psi.push_back(refine_history[i]);
+    nrc_ref_acq::fit(load.fit_psi, load.fit_size, load.fit_first, sample, load.skip, sigma_line,
+                     event_item.line_psi);
+    nrc_ref_acq::fit(psi, load.fit_size, load.fit_first, sample, load.skip,
+                     event_item.refine_sigma, event_item.refine_psi);
+    event_item.refine_dpsi = nrc_ref_acq::clamp_dpsi(event_item.refine_psi, event_item.line_psi);
+    event_item.refine_kick =
+        nrc_ref_acq::phase_kick(acq_attempt.zone_step, event_item.refine_dpsi);
+    event_item.freq_refined =
+        nrc_ref_acq::freq_add(acq_attempt.zone_step, event_item.refine_sigma, load.fit_size);
   endfunction
 
   // The search has formed its last window before the wedge, and that
@@ -1212,7 +1284,10 @@ class nrc_model;
   function void void_late_find();
     nrc_slot_event kept[$];
     nrc_slot_event timeout_item;
-    foreach (slot_events[i]) if (slot_events[i] != late_load) kept.push_back(slot_events[i]);
+    foreach (slot_events[i]) begin
+      if (slot_events[i] == late_load || slot_events[i].refined_load == late_load) continue;
+      kept.push_back(slot_events[i]);
+    end
     slot_events = kept;
     timeout_item = new();
     timeout_item.slot = late_timeout_slot;
@@ -1278,7 +1353,7 @@ class nrc_model;
       step_word = loads[$].step;
       phase = loads[$].phase;
     end else if (!preset_mode()) begin
-      longint value = longint'(base) + (freq >>> 8);
+      longint value = longint'(base) + (freq >>> 8) + refine_kick_now;
       if (read_gate && !servo_gate) value += word_prop[slot_of(t-LoopDelay)];
       step_word = clamp_step(value);
     end
@@ -1343,6 +1418,7 @@ class nrc_model;
     end
     foreach (due[i]) begin
       nrc_slot_event e = due[i];
+      if (e.kind == SlotRefine) continue;
       if (e.kind < SlotLoad || e.attempt != current || acq_state != StateSearch) continue;
       if (e.part != current.part_now()) continue;
       if (e.kind == SlotTimeout) begin
@@ -1352,6 +1428,35 @@ class nrc_model;
         loop_load = 1;
       end
     end
+
+    // A refinement holds only while its own load still runs the attempt.
+    refine_kick_now = 0;
+    foreach (due[i]) begin
+      nrc_slot_event e = due[i];
+      if (e.kind != SlotRefine || e.attempt != current || acq_state != StateLoad) continue;
+      if (refine_load == null || e.refined_load != refine_load) continue;
+      do_refine(e, t);
+    end
+  endfunction
+
+  // The slot runs at clamp(B + (F >>> 8) + kick), and F = dF' applies from
+  // the next slot.
+  function void do_refine(nrc_slot_event e, longint t);
+    longint step_now = longint'(base) + (freq >>> 8) + e.refine_kick;
+    refine_kick_now = e.refine_kick;
+    freq_set_pending = 1;
+    freq_next = nrc_sat(e.freq_refined, 32);
+    last_load_refined = 1;
+    refine_load = null;
+    loads[$].refined = 1;
+    loads[$].refine_word = e.refine_word;
+    loads[$].refine_slot = t;
+    loads[$].refine_sigma = int'(e.refine_sigma);
+    loads[$].refine_dpsi = e.refine_dpsi;
+    loads[$].refine_kick = int'(e.refine_kick);
+    loads[$].freq_refined = int'(freq_next);
+    loads[$].refine_step = clamp_step(step_now);
+    loads[$].refine_step_after = clamp_step(longint'(base) + (freq_next >>> 8));
   endfunction
 
   function void end_attempt(longint index, int cause);
@@ -1374,6 +1479,7 @@ class nrc_model;
     lock_sum = 0;
     lock_done = 0;
     acquire_slot = -1;
+    refine_load = null;
 
     // A preset start loads the NCO alone and leaves B and F as they were.
     if (e.preset) begin
@@ -1422,6 +1528,16 @@ class nrc_model;
     else if (!current_held) load.held = 0;
     else load.held = distance <= tolerance;
     load.step_after = load.step;
+    load.refinable = !load.held && current.refine_windows() > 0;
+    load.refined = 0;
+    load.refine_word = -1;
+    load.refine_slot = -1;
+    load.refine_sigma = 0;
+    load.refine_dpsi = 0;
+    load.refine_kick = 0;
+    load.freq_refined = 0;
+    load.refine_step = 0;
+    load.refine_step_after = 0;
 
     if (!load.held) begin
       base_next = zone;
@@ -1434,10 +1550,17 @@ class nrc_model;
     current.found[current.part_now()] = first;
     acq_state = StateLoad;
     last_load_held = load.held;
+    last_load_refined = 0;
     last_load_phase = load.phase;
     last_load_magnitude = load.magnitude;
     acq_end = first + regs[AddrAcqBits][15:0];
     acquire_slot = t + 2;
+
+    // Slot t is w_e + 12, and a refinable load keeps every slot up to
+    // w_e + K·N/8 + 14 in Load, refined or not.
+    refine_load = load.refinable ? e : null;
+    if (load.refinable)
+      acquire_slot = t + current.refine_windows() * current.window_size() / 8 + 3;
   endfunction
 
   // ===========================================================================

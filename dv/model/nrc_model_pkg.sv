@@ -77,6 +77,9 @@ package nrc_model_pkg;
   localparam int FoundDelay  = 12;
   localparam int DelayMax    = 12;
   localparam int WindowsMax  = 15;
+  localparam int RefineMax   = 4;
+  localparam int RefineDelay = 13;
+  localparam int KickLimit   = 4096;
   localparam int AngleBits   = 16;
   localparam int ToneBits    = 24;
 
@@ -144,7 +147,11 @@ package nrc_model_pkg;
   // One NCO load from the preamble. held tells whether the load kept B and F,
   // skip is 1 when the fit left out the run's first window, freq_add is the
   // measured offset dF relative to the zone step, and
-  // step_after is clamp(B + (F >>> 8)) from the next slot on.
+  // step_after is clamp(B + (F >>> 8)) from the next slot on. A refinable
+  // load sets F = dF with a nonzero REFINE. A refined one also gives the
+  // refinement's word and slot, the refit slope, the phase step dpsi and its
+  // kick, the refined offset dF', the step of the refinement slot and the
+  // step from the slot after it.
   // ===========================================================================
   typedef struct {
     longint      word;
@@ -164,6 +171,16 @@ package nrc_model_pkg;
     int unsigned step;
     int unsigned step_after;
     int unsigned phase;
+    bit          refinable;
+    bit          refined;
+    longint      refine_word;
+    longint      refine_slot;
+    int          refine_sigma;
+    int          refine_dpsi;
+    int          refine_kick;
+    int          freq_refined;
+    int unsigned refine_step;
+    int unsigned refine_step_after;
   } nrc_load_t;
 
   // ===========================================================================

@@ -179,6 +179,19 @@ class nrc_ref_acq;
     return -((square * sigma) >>> (8 + log2_window(n)));
   endfunction
 
+  // Step offset for one slot that moves the later bits by 4·dpsi/2^16 bit
+  static function longint phase_kick(int unsigned zone_step, int dpsi);
+    longint square = (longint'(zone_step) * zone_step) >> 20;
+    return -((square * dpsi) >>> 19);
+  endfunction
+
+  static function int clamp_dpsi(int psi_refined, int psi_line);
+    int dpsi = nrc_sext(psi_refined - psi_line, AngleBits);
+    if (dpsi < -KickLimit) return -KickLimit;
+    if (dpsi > KickLimit - 1) return KickLimit - 1;
+    return dpsi;
+  endfunction
+
   // Both vectors are scaled up before the CORDIC to keep their angles.
   static function int required_phase(int f[4], int g[10], int adjust);
     longint target_re = f[0] - f[2];

@@ -736,6 +736,7 @@ module tb_model;
       // per-zone reset table of the specification
       int delay_reset[16] = '{5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12};
       int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
+      int refine_reset[16] = '{4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1};
       logic [31:0] acq_reset[16] = '{
           32'h1E8C_1FE3,
           32'h1EC6_1FC4,
@@ -776,8 +777,10 @@ module tb_model;
       reset.push_back(32'(longint'($floor(134217728.0 / (16 + z) + 0.5))));
       mask.push_back(32'hFF_FFFF);
       addr.push_back(block + 'h4);
-      reset.push_back((32'(delay_reset[z]) << 24) | (32'(windows_reset[z]) << 12) | 32'h0006_0080);
-      mask.push_back(32'h0F0F_F1FF);
+      reset.push_back(
+          (32'(refine_reset[z]) << 28) | (32'(delay_reset[z]) << 24) |
+                      (32'(windows_reset[z]) << 12) | 32'h0006_0080);
+      mask.push_back(32'h7F0F_F1FF);
       addr.push_back(block + 'h8);
       reset.push_back(32'(longint'($floor(4194304.0 * (16 + z) / 32.0 + 0.5))));
       mask.push_back(32'hFF_FFFF);
@@ -2097,6 +2100,228 @@ module tb_model;
       check(rho == 'h8000 && ((longint'(rho) * 'h80_0000) >> 16) == 'h40_0000,
             "half-bit preamble loads half the step");
     end
+  endtask
+
+  // ===========================================================================
+  // Load refinement
+  // ===========================================================================
+  // Least-squares line through d[first] to d[last] in doubles, window m
+  // centred on sample origin + size·m + size/2. Returns the line at sample n.
+  function automatic real line_at(real d[$], int first, int last, int size, longint origin,
+                                  longint n, output real slope);
+    real count = real'(last - first + 1);
+    real x_mean = 0.0;
+    real d_mean = 0.0;
+    real sxx = 0.0;
+    real sxd = 0.0;
+    real centre;
+    for (int m = first; m <= last; m++) begin
+      x_mean += real'(m) / count;
+      d_mean += d[m] / count;
+    end
+    for (int m = first; m <= last; m++) begin
+      sxx += (real'(m) - x_mean) * (real'(m) - x_mean);
+      sxd += (real'(m) - x_mean) * (d[m] - d_mean);
+    end
+    slope  = sxd / sxx;
+    centre = real'(origin) + real'(size) * (x_mean + 0.5);
+    return d_mean + slope * (real'(n) - centre) / real'(size);
+  endfunction
+
+  // Largest error of the fixed-point slope and line against the double ones.
+  // RW and VW are rounded to 2^-16, and sigma, mean and the lever term are
+  // floored.
+  function automatic real line_bound(real d[$], int first, int last, int size, longint origin,
+                                     longint n);
+    real count = real'(last - first + 1);
+    real x_mean = real'(first + last) / 2.0;
+    real s1 = 0.0;
+    real centre = real'(origin) + real'(size) * (x_mean + 0.5);
+    for (int m = first; m <= last; m++) s1 += d[m];
+    return 2.0 + abs_real(
+        s1
+    ) * 0.5 / 65536.0 + slope_bound(
+        d, first, last
+    ) * abs_real(
+        real'(n) - centre
+    ) / real'(size);
+  endfunction
+
+  function automatic real slope_bound(real d[$], int first, int last);
+    real x_mean = real'(first + last) / 2.0;
+    real s2 = 0.0;
+    for (int m = first; m <= last; m++) s2 += 2.0 * (real'(m) - x_mean) * d[m];
+    return 1.0 + abs_real(s2) * 0.5 / 65536.0;
+  endfunction
+
+  // fall_word is the first word with the read gate low after the rise, or
+  // -1 for a gate held over the whole sector. cut_window, when not
+  // negative, is a window after the find that the medium leaves blank.
+  task automatic check_refinement(string label, int zone, bit win32, int count, int refine,
+                                  real offset, real fraction, int delay_words, int timeout,
+                                  longint fall_word, int cut_window, bit expect_refined);
+    real                period = zone_period(zone) * (1.0 + offset);
+    int                 size = win32 ? 32 : 16;
+    int                 used = (refine > 4) ? 4 : refine;
+    int                 start = 40;
+    int unsigned        block = 'h100 + 32 * zone;
+    longint             last_window_word = start + count * size / 8;
+    longint             load_slot = last_window_word + 12;
+    longint             refine_last_word = last_window_word + used * size / 8;
+    longint             refine_slot = refine_last_word + 13;
+    longint             refine_word = refine_slot - delay_words;
+    longint             load_end = last_window_word + used * size / 8 + 14;
+    longint             read_end;
+    rc_track            track;
+    nrc_load_t          load;
+    int unsigned        zone_step = nrc_model::zone_step_reset(zone);
+    logic        [31:0] status;
+
+    label = $sformatf("refine %s", label);
+    start_medium();
+    setup_loop(zone, win32, count, hit_threshold(size), 0, 0, delay_words);
+    model.reg_write(block + 'h4, model.reg_read(block + 'h4) | (32'(refine) << 28));
+    model.reg_write('h02C, timeout);
+    track = new(8.0 * start - (4.0 + fraction) * period, period);
+    track.write_preamble(320);
+    track.write_mark(Mark, 16);
+    track.write_data(400, 1);
+    if (cut_window >= 0) track.to_time = 8.0 * (start + 1) + real'(size * cut_window) + 2.0;
+    tracks.push_back(track);
+
+    drive_medium(start, 0, 0);
+    if (fall_word >= 0) begin
+      drive_medium(fall_word - start, 1, 0);
+    end else begin
+      drive_medium(int'((320 + 416) * period / 8.0), 1, 0);
+    end
+    read_end = driven;
+    drive_medium(20, 0, 0);
+
+    check(model.loads.size() == 1, $sformatf("%s: %0d loads", label, model.loads.size()));
+    if (model.loads.size() == 0) return;
+    load   = model.loads[0];
+    status = model.reg_read('h080);
+    check(
+        load.slot == load_slot && !load.held && load.refinable == (used > 0), $sformatf(
+        "%s: load in slot %0d, held %0d, refinable %0d", label, load.slot, load.held, load.refinable
+        ));
+    check(load.refined == expect_refined && status[9] == expect_refined && !status[8], $sformatf(
+          "%s: refined %0d, STATUS 0x%h", label, load.refined, status));
+
+    // Load up to slot w_e + K·N/8 + 14 after a refinable load, then Acquire
+    for (longint t = load_slot; t < read_end + delay_words && t <= load_end + 2; t++) begin
+      int expected = StateAcquire;
+      if (t <= ((used > 0) ? load_end : load_slot + 1)) expected = StateLoad;
+      check(model.word_log[t].state == expected, $sformatf(
+            "%s: slot %0d in state %0d, expected %0d", label, t, model.word_log[t].state, expected
+            ));
+    end
+    if (!expect_refined) begin
+      if (fall_word < 0 || fall_word + delay_words > refine_slot + 1)
+        check(model.word_log[refine_slot].step == model.word_log[load_slot+1].step, $sformatf(
+              "%s: step of slot %0d moved without a refinement", label, refine_slot));
+      return;
+    end
+
+    check(load.refine_slot == refine_slot && load.refine_word == refine_word, $sformatf(
+          "%s: refinement in slot %0d on word %0d, expected %0d and %0d",
+          label,
+          load.refine_slot,
+          load.refine_word,
+          refine_slot,
+          refine_word
+          ));
+    check(model.refine_history.size() == used && model.find_load.fit_psi.size() == count, $sformatf(
+          "%s: %0d windows after the find", label, model.refine_history.size()));
+    if (model.refine_history.size() != used) return;
+
+    // refit against a double-precision fit of the same angles
+    begin
+      real    d                                                [$];
+      int     psi_first = model.find_load.fit_psi[0];
+      int     skip = model.find_load.skip;
+      longint origin = model.find_load.fit_first;
+      longint n_r = 8 * refine_word;
+      real    slope;
+      real    slope_refined;
+      real    line;
+      real    line_refined;
+      real    dpsi;
+      real    bound;
+      longint square = (longint'(zone_step) * zone_step) >> 20;
+      longint kick;
+      longint refined_freq;
+      longint step_kick;
+
+      foreach (model.find_load.fit_psi[m])
+      d.push_back(real'(nrc_sext(model.find_load.fit_psi[m] - psi_first, 16)));
+      foreach (model.refine_history[m])
+      d.push_back(real'(nrc_sext(model.refine_history[m] - psi_first, 16)));
+      line = line_at(d, skip, count - 1, size, origin, n_r, slope);
+      line_refined = line_at(d, skip, count + used - 1, size, origin, n_r, slope_refined);
+      dpsi = line_refined - line;
+      bound = line_bound(d, skip, count - 1, size, origin, n_r) +
+          line_bound(d, skip, count + used - 1, size, origin, n_r);
+      $display("[tb_model] %s: sigma' %0d (fit %.2f), dpsi %0d (fit %.2f, bound %.2f)", label,
+               load.refine_sigma, slope_refined, load.refine_dpsi, dpsi, bound);
+      check(abs_real(real'(load.refine_sigma) - slope_refined) <= slope_bound(
+            d, skip, count + used - 1), $sformatf(
+            "%s: sigma' %0d against %.2f", label, load.refine_sigma, slope_refined));
+      if (dpsi > -4000.0 && dpsi < 4000.0)
+        check(abs_real(real'(load.refine_dpsi) - dpsi) <= bound, $sformatf(
+              "%s: dpsi %0d against %.2f", label, load.refine_dpsi, dpsi));
+
+      // kick, dF' and the steps of slots s_R and s_R + 1
+      kick = -((square * load.refine_dpsi) >>> 19);
+      refined_freq = -((square * load.refine_sigma) >>> (8 + ((size == 32) ? 5 : 4)));
+      step_kick = longint'(zone_step) + (longint'(load.freq_add) >>> 8) + kick;
+      check(load.refine_kick == kick && load.freq_refined == refined_freq, $sformatf(
+            "%s: kick %0d and dF' %0d, expected %0d and %0d",
+            label,
+            load.refine_kick,
+            load.freq_refined,
+            kick,
+            refined_freq
+            ));
+      check(model.word_log[refine_slot].step == nrc_model::clamp_step(step_kick), $sformatf(
+            "%s: step 0x%h in slot %0d", label, model.word_log[refine_slot].step, refine_slot));
+      check(model.word_log[refine_slot+1].step == nrc_model::clamp_step(
+            longint'(zone_step) + (refined_freq >>> 8)), $sformatf(
+            "%s: step 0x%h after the refinement", label, model.word_log[refine_slot+1].step));
+      check(model.word_log[refine_slot+1].freq == int'(refined_freq), $sformatf(
+            "%s: F %0d after the refinement", label, model.word_log[refine_slot+1].freq));
+      $display(
+          "[tb_model] %s: step error %.5f at the load, %.5f after the refinement, %.5f bit at word %0d",
+          label, real'(load.step_after) / StepUnit - period,
+          real'(load.refine_step_after) / StepUnit - period, first_bit_error(
+          track, model.word_log[refine_slot+1]), refine_word + 1);
+    end
+  endtask
+
+  task automatic check_refinements();
+    // word w_R of zone 0, whose gate event falls in slot s_R
+    longint fall_at = 40 + (10 + 4) * 2 + 13 - 5;
+
+    check_refinement("zone 0", 0, 0, 10, 4, 0.003, 0.37, 5, 64, -1, -1, 1);
+    check_refinement("zone 7", 7, 0, 7, 2, -0.004, 0.81, 8, 64, -1, -1, 1);
+    check_refinement("zone 15", 15, 0, 6, 1, 0.0035, 0.52, 12, 64, -1, -1, 1);
+    check_refinement("zone 4, 32-sample windows", 4, 1, 5, 3, -0.002, 0.13, 3, 64, -1, -1, 1);
+    check_refinement("REFINE 6 acts as 4", 0, 0, 10, 6, -0.003, 0.66, 5, 64, -1, -1, 1);
+    check_refinement("REFINE 0", 0, 0, 10, 0, 0.003, 0.37, 5, 64, -1, -1, 0);
+
+    // the last refinement window against PRE_TIMEOUT
+    check_refinement("timeout before the last window", 2, 0, 8, 4, 0.002, 0.25, 4, 11, -1, -1, 0);
+    check_refinement("timeout on the last window", 2, 0, 8, 4, 0.002, 0.25, 4, 12, -1, -1, 1);
+
+    // a gate fall in slot s_R drops the refinement, one word later keeps it
+    check_refinement("gate falls on w_R", 0, 0, 10, 4, 0.003, 0.37, 5, 64, fall_at, -1, 0);
+    check_refinement("gate falls after w_R", 0, 0, 10, 4, 0.003, 0.37, 5, 64, fall_at + 1, -1, 1);
+
+    // a window after the find that misses
+    check_refinement("last window blank", 0, 0, 10, 4, 0.003, 0.37, 5, 64, -1, 13, 0);
+    check_refinement("first window after the find blank", 0, 0, 10, 4, 0.003, 0.37, 5, 64, -1, 10,
+                     0);
   endtask
 
   // ===========================================================================
@@ -3890,6 +4115,7 @@ module tb_model;
       check_image_removal();
       check_fit();
       check_preamble_loads();
+      check_refinements();
       check_tracking();
       check_loss_of_lock();
       check_no_preamble();

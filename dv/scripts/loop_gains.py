@@ -35,9 +35,11 @@ EXPONENT_BITS = 5
 # between the measured zones
 LOAD_ERROR_20DB = {0: 0.204, 7: 0.254, 11: 0.279, 15: 0.146}
 
-# WIN_COUNT and DELAY reset values, written with the gains for +loop_gains
+# WIN_COUNT, DELAY and REFINE reset values, written with the gains for
+# +loop_gains
 WIN_COUNT_RESET = (10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6)
 DELAY_RESET = (5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12)
+REFINE_RESET = (4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1)
 
 
 # =============================================================================
@@ -498,7 +500,7 @@ def main():
     parser.add_argument("--zones", type=int, nargs="+", default=list(range(ZONES)))
     parser.add_argument("--jobs", type=int, default=3, help="zones designed at once")
     parser.add_argument("--gains-out",
-                        help="write zone gains, WIN32, WIN_COUNT and DELAY for +loop_gains")
+                        help="write zone gains, WIN32, WIN_COUNT, DELAY and REFINE for +loop_gains")
     parser.add_argument("--rst", action="store_true", help="print the table of doc/design.rst")
     args = parser.parse_args()
 
@@ -537,7 +539,8 @@ def main():
                 zone = row["zone"]
                 handle.write(f"{zone} {akp} {aep & mask} {aki} {aei & mask}"
                              f" {tkp} {tep & mask} {tki} {tei & mask}"
-                             f" 0 {WIN_COUNT_RESET[zone]} {DELAY_RESET[zone]}\n")
+                             f" 0 {WIN_COUNT_RESET[zone]} {DELAY_RESET[zone]}"
+                             f" {REFINE_RESET[zone]}\n")
     return 0
 
 

@@ -96,6 +96,7 @@ int nrc_status_hold_shift(void)           { return NRC_STATUS_HOLD_SHIFT; }
 int nrc_status_acq_state_shift(void)      { return NRC_STATUS_ACQ_STATE_SHIFT; }
 int nrc_status_freq_valid_shift(void)     { return NRC_STATUS_FREQ_VALID_SHIFT; }
 int nrc_status_load_held_shift(void)      { return NRC_STATUS_LOAD_HELD_SHIFT; }
+int nrc_status_load_refined_shift(void)   { return NRC_STATUS_LOAD_REFINED_SHIFT; }
 int nrc_status_delay_shift(void)          { return NRC_STATUS_DELAY_SHIFT; }
 int nrc_eq_ctrl_main_shift(void)          { return NRC_EQ_CTRL_MAIN_SHIFT; }
 int nrc_eq_ctrl_step_shift(void)          { return NRC_EQ_CTRL_STEP_SHIFT; }
@@ -122,6 +123,7 @@ int nrc_zone_cfg_win32_shift(void)        { return NRC_ZONE_CFG_WIN32_SHIFT; }
 int nrc_zone_cfg_win_count_shift(void)    { return NRC_ZONE_CFG_WIN_COUNT_SHIFT; }
 int nrc_zone_cfg_res_count_shift(void)    { return NRC_ZONE_CFG_RES_COUNT_SHIFT; }
 int nrc_zone_cfg_delay_shift(void)        { return NRC_ZONE_CFG_DELAY_SHIFT; }
+int nrc_zone_cfg_refine_shift(void)       { return NRC_ZONE_CFG_REFINE_SHIFT; }
 int nrc_zone_acq_kp_shift(void)           { return NRC_ZONE_ACQ_KP_SHIFT; }
 int nrc_zone_acq_ep_shift(void)           { return NRC_ZONE_ACQ_EP_SHIFT; }
 int nrc_zone_acq_ki_shift(void)           { return NRC_ZONE_ACQ_KI_SHIFT; }
@@ -137,10 +139,12 @@ int nrc_zone_trk_ei_shift(void)           { return NRC_ZONE_TRK_EI_SHIFT; }
 int nrc_zone_cfg_win_count_mask(void)     { return (int)NRC_ZONE_CFG_WIN_COUNT_MASK; }
 int nrc_zone_cfg_res_count_mask(void)     { return (int)NRC_ZONE_CFG_RES_COUNT_MASK; }
 int nrc_zone_cfg_delay_mask(void)         { return (int)NRC_ZONE_CFG_DELAY_MASK; }
+int nrc_zone_cfg_refine_mask(void)        { return (int)NRC_ZONE_CFG_REFINE_MASK; }
 int nrc_freq_tol_value_mask(void)         { return (int)NRC_FREQ_TOL_VALUE_MASK; }
 int nrc_eq_ctrl_main_mask(void)           { return (int)NRC_EQ_CTRL_MAIN_MASK; }
 int nrc_eq_ctrl_step_mask(void)           { return (int)NRC_EQ_CTRL_STEP_MASK; }
 int nrc_status_load_held_mask(void)       { return (int)NRC_STATUS_LOAD_HELD_MASK; }
+int nrc_status_load_refined_mask(void)    { return (int)NRC_STATUS_LOAD_REFINED_MASK; }
 int nrc_status_delay_mask(void)           { return (int)NRC_STATUS_DELAY_MASK; }
 int nrc_sv_ctrl_en_mask(void)             { return (int)NRC_SV_CTRL_EN_MASK; }
 int nrc_sv_ctrl_swap_mask(void)           { return (int)NRC_SV_CTRL_SWAP_MASK; }

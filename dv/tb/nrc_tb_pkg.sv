@@ -91,6 +91,7 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_status_acq_state_shift();
   import "DPI-C" function int nrc_status_freq_valid_shift();
   import "DPI-C" function int nrc_status_load_held_shift();
+  import "DPI-C" function int nrc_status_load_refined_shift();
   import "DPI-C" function int nrc_status_delay_shift();
   import "DPI-C" function int nrc_vga_dc_vga_shift();
   import "DPI-C" function int nrc_vga_dc_dc_shift();
@@ -99,6 +100,7 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_zone_cfg_win_count_shift();
   import "DPI-C" function int nrc_zone_cfg_res_count_shift();
   import "DPI-C" function int nrc_zone_cfg_delay_shift();
+  import "DPI-C" function int nrc_zone_cfg_refine_shift();
   import "DPI-C" function int nrc_zone_acq_kp_shift();
   import "DPI-C" function int nrc_zone_acq_ep_shift();
   import "DPI-C" function int nrc_zone_acq_ki_shift();
@@ -129,10 +131,12 @@ package nrc_tb_pkg;
   import "DPI-C" function int nrc_zone_cfg_win_count_mask();
   import "DPI-C" function int nrc_zone_cfg_res_count_mask();
   import "DPI-C" function int nrc_zone_cfg_delay_mask();
+  import "DPI-C" function int nrc_zone_cfg_refine_mask();
   import "DPI-C" function int nrc_freq_tol_value_mask();
   import "DPI-C" function int nrc_eq_ctrl_main_mask();
   import "DPI-C" function int nrc_eq_ctrl_step_mask();
   import "DPI-C" function int nrc_status_load_held_mask();
+  import "DPI-C" function int nrc_status_load_refined_mask();
   import "DPI-C" function int nrc_status_delay_mask();
   import "DPI-C" function int nrc_sv_ctrl_en_mask();
   import "DPI-C" function int nrc_sv_ctrl_swap_mask();
@@ -240,6 +244,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_acq.svh"
   `include "nrc_tests_restart.svh"
   `include "nrc_tests_order.svh"
+  `include "nrc_tests_refine.svh"
   `include "nrc_tests_ber.svh"
   `include "nrc_tests_regs.svh"
   `include "nrc_tests.svh"

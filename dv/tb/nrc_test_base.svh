@@ -115,6 +115,7 @@ typedef struct {
   int unsigned win_count;
   int unsigned res_count;
   int unsigned delay;
+  int unsigned refine;
   int unsigned tone_inc;
   int unsigned acq_kp;
   int unsigned acq_ep;
@@ -138,7 +139,8 @@ class nrc_test_base;
   // 100 with the gate 8 bits into the preamble, and adds to a latency of 50
   // to 58 words without it, which stays within 64. The gains were the best of
   // a grid run on the reference model at 26 dB with offsets of 0 and +-0.4 %,
-  // and KI is at its cap (255 with EI at 0) in every zone.
+  // and KI is at its cap (255 with EI at 0) in every zone. REFINE comes from
+  // refine_table, which holds the reset values unless a test changes it.
   // verilog_format: off
   int unsigned zone_table[Zones][12] = '{
     '{0, 6, 6,  1,   255, 0, 255, 0,   255, 0, 255, 0},
@@ -159,6 +161,8 @@ class nrc_test_base;
     '{0, 6, 6, 12,   160, 0, 255, 0,    80, 0, 255, 0}
   };
   // verilog_format: on
+
+  int unsigned           refine_table    [Zones];
 
   nrc_env                env;
   nrc_eq_case            eq_case;
@@ -247,6 +251,11 @@ class nrc_test_base;
     return delays[z];
   endfunction
 
+  static function int unsigned reset_refine(int z);
+    int unsigned windows[Zones] = '{4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1};
+    return windows[z];
+  endfunction
+
   static function int unsigned reset_win_count(int z);
     int unsigned counts[Zones] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
     return counts[z];
@@ -310,6 +319,7 @@ class nrc_test_base;
       setup.win_count   = 6;
       setup.res_count   = 6;
       setup.delay       = reset_delay(z);
+      setup.refine      = reset_refine(z);
       setup.tone_inc    = reset_tone(z);
       setup.acq_kp      = 0;
       setup.acq_ep      = 0;
@@ -322,6 +332,7 @@ class nrc_test_base;
       setup.pre_thresh  = 0;
       setup.tone_target = 0;
       zone_setup[z]     = setup;
+      refine_table[z]   = setup.refine;
     end
   endfunction
 
@@ -350,6 +361,7 @@ class nrc_test_base;
       zone_setup[z].win_count   = zone_table[z][1];
       zone_setup[z].res_count   = zone_table[z][2];
       zone_setup[z].delay       = zone_table[z][3];
+      zone_setup[z].refine      = refine_table[z];
       zone_setup[z].acq_kp      = zone_table[z][4];
       zone_setup[z].acq_ep      = zone_table[z][5];
       zone_setup[z].acq_ki      = zone_table[z][6];
@@ -406,7 +418,8 @@ class nrc_test_base;
            (32'(zone_setup[z].win32) << nrc_zone_cfg_win32_shift()) |
            (32'(zone_setup[z].win_count) << nrc_zone_cfg_win_count_shift()) |
            (32'(zone_setup[z].res_count) << nrc_zone_cfg_res_count_shift()) |
-           (32'(zone_setup[z].delay) << nrc_zone_cfg_delay_shift());
+           (32'(zone_setup[z].delay) << nrc_zone_cfg_delay_shift()) |
+           (32'(zone_setup[z].refine) << nrc_zone_cfg_refine_shift());
   endfunction
 
   function logic [31:0] acq_gain_word(int z);
@@ -919,6 +932,7 @@ class nrc_test_base;
   task check_idle_status(string what);
     logic [31:0] expected = 32'(env.expected_freq_valid()) << nrc_status_freq_valid_shift();
     expected |= 32'(env.model.last_load_held) << nrc_status_load_held_shift();
+    expected |= 32'(env.model.last_load_refined) << nrc_status_load_refined_shift();
     expected |= 32'(env.model.delay()) << nrc_status_delay_shift();
     env.reg_check(nrc_off_status(), expected, {"STATUS ", what});
   endtask
@@ -957,7 +971,7 @@ class nrc_test_base;
     end
     add_register(addrs, masks, writable, nrc_off_freq_tol(), 32'h0000_FFFF, 1'b1);
     add_register(addrs, masks, writable, nrc_off_eq_ctrl(), 32'h0000_0F0F, 1'b1);
-    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_F1F7, 1'b0);
+    add_register(addrs, masks, writable, nrc_off_status(), 32'h0000_F3F7, 1'b0);
     add_register(addrs, masks, writable, nrc_off_nco_step(), 32'h00FF_FFFF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_vga_dc(), 32'hFFFF_00FF, 1'b0);
     add_register(addrs, masks, writable, nrc_off_freq_int(), 32'hFFFF_FFFF, 1'b0);
@@ -987,7 +1001,7 @@ class nrc_test_base;
     end
     for (int z = 0; z < Zones; z++) begin
       add_register(addrs, masks, writable, nrc_off_zone_step(z), 32'h00FF_FFFF, 1'b1);
-      add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h0F0F_F1FF, 1'b1);
+      add_register(addrs, masks, writable, nrc_off_zone_cfg(z), 32'h7F0F_F1FF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_tone(z), 32'h00FF_FFFF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_acq(z), 32'h1FFF_1FFF, 1'b1);
       add_register(addrs, masks, writable, nrc_off_zone_trk(z), 32'h1FFF_1FFF, 1'b1);

@@ -49,7 +49,8 @@ class nrc_test_regs_basic extends nrc_test_base;
     for (int z = 0; z < Zones; z++) begin
       if (addr == nrc_off_zone_step(z)) return reset_step(z);
       if (addr == nrc_off_zone_cfg(z))
-        return (32'(reset_delay(z)) << 24) | (32'(reset_win_count(z)) << 12) | 32'h0006_0080;
+        return (32'(reset_refine(z)) << 28) | (32'(reset_delay(z)) << 24) |
+               (32'(reset_win_count(z)) << 12) | 32'h0006_0080;
       if (addr == nrc_off_zone_acq(z)) return reset_acq_gains(z);
       if (addr == nrc_off_zone_trk(z)) return reset_trk_gains(z);
       if (addr == nrc_off_zone_tone(z)) return reset_tone(z);

@@ -1684,6 +1684,7 @@ function automatic nrc_test_base create_acq_test(string name);
       nrc_test_base test = create_servo_test(name);
       if (test == null) test = create_ber_test(name);
       if (test == null) test = create_restart_test(name);
+      if (test == null) test = create_refine_test(name);
       return test;
     end
   endcase

@@ -61,6 +61,7 @@ class nrc_loop_test extends nrc_test_base;
       zone_table[z][9]  = trk[12:8];
       zone_table[z][10] = trk[23:16];
       zone_table[z][11] = trk[28:24];
+      refine_table[z]   = cfg[30:28];
     end
   endfunction
 
@@ -78,8 +79,8 @@ class nrc_loop_test extends nrc_test_base;
   // Zone settings from a file of lines "zone KP EP KI EI KP EP KI EI", the
   // acquisition then the tracking gains as loop_gains.py writes them, in
   // place of the gain columns of the zone table. Two more fields, WIN32 and
-  // WIN_COUNT, replace the zone's windows as well, and a third one its
-  // DELAY. The reset values of
+  // WIN_COUNT, replace the zone's windows as well, a third one its DELAY and
+  // a fourth one its REFINE. The reset values of
   // ZONE_ACQz and ZONE_TRKz are zero, so a test always programs its gains.
   function void read_loop_gains(string name);
     string path = {case_dir, "/", name};
@@ -91,7 +92,7 @@ class nrc_loop_test extends nrc_test_base;
         line, file
     ) != 0) begin
       int          z;
-      int unsigned fields[11];
+      int unsigned fields[12];
       int          count;
       if (line.len() == 0 || line[0] == "#") continue;
       count = field_count(line);
@@ -110,10 +111,10 @@ class nrc_loop_test extends nrc_test_base;
             fields[6],
             fields[7]
         ));
-      else if (count == 11 || count == 12)
+      else if (count >= 11 && count <= 13)
         void'($sscanf(
             line,
-            "%d %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
             z,
             fields[0],
             fields[1],
@@ -125,7 +126,8 @@ class nrc_loop_test extends nrc_test_base;
             fields[7],
             fields[8],
             fields[9],
-            fields[10]
+            fields[10],
+            fields[11]
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
@@ -134,9 +136,13 @@ class nrc_loop_test extends nrc_test_base;
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
       end
-      if (count == 12) begin
+      if (count >= 12) begin
         if (fields[10] > 12) fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
         zone_table[z][3] = fields[10];
+      end
+      if (count == 13) begin
+        if (fields[11] > 7) fail_test($sformatf("%s: zone %0d REFINE %0d", path, z, fields[11]));
+        refine_table[z] = fields[11];
       end
       rows++;
     end
@@ -145,13 +151,19 @@ class nrc_loop_test extends nrc_test_base;
   endfunction
 
   // Window and delay fields of one zone from +zone_windows=z,WIN32,WIN_COUNT
-  // and +zone_delay=z,DELAY, for trials of the load fit
+  // and +zone_delay=z,DELAY, for trials of the load fit, and REFINE of
+  // every zone from +refine=K
   function void read_zone_overrides();
     string text;
     int    z;
     int    win32;
     int    count;
     int    delay;
+    int    refine;
+    if ($value$plusargs("refine=%d", refine)) begin
+      if (refine < 0 || refine > 7) fail_test($sformatf("+refine=%0d is not a REFINE", refine));
+      foreach (refine_table[i]) refine_table[i] = refine;
+    end
     if ($value$plusargs("zone_windows=%s", text)) begin
       if ($sscanf(text, "%d,%d,%d", z, win32, count) != 3 || z < 0 || z >= Zones)
         fail_test($sformatf("+zone_windows=%s is not zone,WIN32,WIN_COUNT", text));
@@ -294,6 +306,34 @@ class nrc_loop_test extends nrc_test_base;
     phase_error = cell_error(cells);
     frequency_error = (real'(after) / real'(1 << StepFrac) - plan.samples_per_bit) /
         plan.samples_per_bit;
+  endfunction
+
+  // Phase error of the first bit of a word, from the model's word log
+  function bit word_phase_error(nrc_sector_plan plan, longint word, output real error);
+    error = 0.0;
+    foreach (env.model.word_log[i]) begin
+      nrc_word_obs_t entry = env.model.word_log[i];
+      if (entry.word != word || entry.count == 0) continue;
+      error = cell_error(written_cell(plan, instant_of(entry.word, entry.phase)));
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Errors around a refinement: the phase of the first bit of word w_R,
+  // which the kick does not move, that of word w_R + 1, and the step error
+  // from slot s_R + 1 on. Returns 0 for a load that was not refined.
+  function bit refine_errors(nrc_sector_plan plan, nrc_load_t load, output real phase_before,
+                             output real phase_after, output real frequency_error);
+    real after = real'(load.refine_step_after) / real'(1 << StepFrac);
+    phase_before = 0.0;
+    phase_after = 0.0;
+    frequency_error = 0.0;
+    if (!load.refined) return 1'b0;
+    if (!word_phase_error(plan, load.refine_word, phase_before)) return 1'b0;
+    if (!word_phase_error(plan, load.refine_word + 1, phase_after)) return 1'b0;
+    frequency_error = (after - plan.samples_per_bit) / plan.samples_per_bit;
+    return 1'b1;
   endfunction
 
   // ===========================================================================
@@ -1183,8 +1223,17 @@ class nrc_test_acq_stats extends nrc_loop_test;
     real   phase_square = 0.0;
     real   frequency_sum = 0.0;
     real   frequency_square = 0.0;
+    real   before_square = 0.0;
+    real   refined_sum = 0.0;
+    real   refined_square = 0.0;
+    real   step_sum = 0.0;
+    real   step_square = 0.0;
+    real   load_step_square = 0.0;
+    real   load_step_worst = 0.0;
+    real   step_worst = 0.0;
     int    bit_errors = 0;
     int    loads = 0;
+    int    refined = 0;
     string line;
 
     failures = 0;
@@ -1214,7 +1263,24 @@ class nrc_test_acq_stats extends nrc_loop_test;
         real   frequency_error;
         real   worst;
         string reason;
+        real   phase_before;
+        real   phase_after;
+        real   step_error;
+        bit    made;
         load_errors(plan, found[0], load_bit, phase_error, frequency_error);
+        made = refine_errors(plan, found[0], phase_before, phase_after, step_error);
+        if (made) begin
+          before_square += phase_before * phase_before;
+          refined_sum += phase_after;
+          refined_square += phase_after * phase_after;
+          step_sum += step_error;
+          step_square += step_error * step_error;
+          load_step_square += frequency_error * frequency_error;
+          if (magnitude(frequency_error) > load_step_worst)
+            load_step_worst = magnitude(frequency_error);
+          if (magnitude(step_error) > step_worst) step_worst = magnitude(step_error);
+          refined++;
+        end
         phase_sum += phase_error;
         phase_square += phase_error * phase_error;
         frequency_sum += frequency_error;
@@ -1230,6 +1296,10 @@ class nrc_test_acq_stats extends nrc_loop_test;
               "ACQ zone %0d snr %.1f offset %.3f %% gate %.2f phase %.3f step %.4f %% %s window %0d off %.4f",
               z, snr, 100.0 * plan.frequency_offset, plan.gate_offset, phase_error,
               100.0 * frequency_error, failed ? "failed" : "good", first_window, residual);
+          if (made)
+            $display("ACQ_REFINE zone %0d snr %.1f offset %.3f %% phase %.3f to %.3f step %.4f %% to %.4f %% dpsi %0d",
+                     z, snr, 100.0 * plan.frequency_offset, phase_before, phase_after,
+                     100.0 * frequency_error, 100.0 * step_error, found[0].refine_dpsi);
         end
       end else begin
         failed = 1'b1;
@@ -1248,6 +1318,19 @@ class nrc_test_acq_stats extends nrc_loop_test;
     line = {line, $sformatf(" phase_rms %.4f", $sqrt(phase_square / loads))};
     line = {line, $sformatf(" freq_mean_pct %.5f", 100.0 * frequency_sum / loads)};
     line = {line, $sformatf(" freq_rms_pct %.5f", 100.0 * $sqrt(frequency_square / loads))};
+    $display("%s", line);
+
+    // The load's own figures over the refined loads alone, beside the
+    // refinement's. The phase before is that of the first bit of word w_R.
+    if (refined == 0) return;
+    line = $sformatf("ACQ_REFINED zone %2d snr %5.1f refined %3d", z, snr, refined);
+    line = {line, $sformatf(" phase_rms %.4f to %.4f", $sqrt(before_square / refined),
+                            $sqrt(refined_square / refined))};
+    line = {line, $sformatf(" freq_rms_pct %.5f to %.5f", 100.0 * $sqrt(load_step_square / refined),
+                            100.0 * $sqrt(step_square / refined))};
+    line = {line, $sformatf(" freq_worst_pct %.5f to %.5f", 100.0 * load_step_worst,
+                            100.0 * step_worst)};
+    line = {line, $sformatf(" freq_mean_pct %.5f", 100.0 * step_sum / refined)};
     $display("%s", line);
   endtask
 
