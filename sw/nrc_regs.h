@@ -185,6 +185,8 @@
 #define NRC_STATUS_FREQ_VALID_MASK          0x00000080u
 #define NRC_STATUS_LOAD_HELD_SHIFT          8u
 #define NRC_STATUS_LOAD_HELD_MASK           0x00000100u
+#define NRC_STATUS_LOAD_REFINED_SHIFT       9u
+#define NRC_STATUS_LOAD_REFINED_MASK        0x00000200u
 #define NRC_STATUS_DELAY_SHIFT              12u
 #define NRC_STATUS_DELAY_MASK               0x0000F000u
 
@@ -300,6 +302,8 @@
 #define NRC_ZONE_CFG_RES_COUNT_MASK         0x000F0000u
 #define NRC_ZONE_CFG_DELAY_SHIFT            24u
 #define NRC_ZONE_CFG_DELAY_MASK             0x0F000000u
+#define NRC_ZONE_CFG_REFINE_SHIFT           28u
+#define NRC_ZONE_CFG_REFINE_MASK            0x70000000u
 
 /* ZONE_TONEz, TONE_INC in UQ0.24 cycles per sample */
 #define NRC_ZONE_TONE_VALUE_SHIFT           0u

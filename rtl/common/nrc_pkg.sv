@@ -41,6 +41,9 @@ package nrc_pkg;
   localparam int unsigned WinCountWidth = 4;  // correlation windows, 2..15
   localparam int unsigned DelayWidth = 4;  // delay line words, 0..12
   localparam int unsigned DelayMax = 12;
+  localparam int unsigned RefineWidth = 3;  // refinement windows, 0..4
+  localparam int unsigned RefineMax = 4;
+  localparam int unsigned KickWidth = 21;  // refinement step offset, step LSB
   localparam int unsigned LiveTapWidth = 20;  // S3.16 adapted tap
   localparam int unsigned LiveTapFrac = LiveTapWidth - TapWidth;
 
@@ -282,6 +285,7 @@ package nrc_pkg;
     logic [WinCountWidth-1:0] zone_win_count;
     logic [WinCountWidth-1:0] zone_res_count;
     logic [DelayWidth-1:0] zone_delay;
+    logic [RefineWidth-1:0] zone_refine;
     logic [ToneWidth-1:0] zone_tone_inc;
     loop_gain_t zone_acq_gain;
     loop_gain_t zone_trk_gain;
@@ -329,6 +333,7 @@ package nrc_pkg;
     logic [StepWidth-1:0]        load_phase;
     logic [MagWidth-1:0]         load_mag;
     logic                        load_held;     // last load kept the held frequency
+    logic                        load_refined;  // last load was refined
     logic [DelayWidth-1:0]       delay;         // delay line words in use
     tap_t [Taps-1:0]             eq_tap;        // live taps
     logic                        servo_rise;    // pulse: servo gate rose in the captured word

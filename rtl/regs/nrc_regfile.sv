@@ -99,6 +99,7 @@ module nrc_regfile
     logic [WinCountWidth-1:0] win_count;
     logic [WinCountWidth-1:0] res_count;
     logic [DelayWidth-1:0]    delay;
+    logic [RefineWidth-1:0]   refine;
     logic [ToneWidth-1:0]     tone_inc;
     loop_gain_t               acq_gain;
     loop_gain_t               trk_gain;
@@ -128,6 +129,7 @@ module nrc_regfile
         data[15:12] = zone.win_count;
         data[19:16] = zone.res_count;
         data[27:24] = zone.delay;
+        data[30:28] = zone.refine;
       end
       ZoneToneWord:   data[ToneWidth-1:0] = zone.tone_inc;
       ZoneAcqWord:    data = gain_pair_read(zone.acq_gain.prop, zone.acq_gain.integ);
@@ -139,7 +141,7 @@ module nrc_regfile
     return data;
   endfunction
 
-  function automatic zone_t zone_write(zone_t zone, logic [2:0] entry_word, logic [28:0] data);
+  function automatic zone_t zone_write(zone_t zone, logic [2:0] entry_word, logic [30:0] data);
     zone_t next = zone;
     unique case (entry_word)
       ZoneStepWord:   next.step = data[StepWidth-1:0];
@@ -149,6 +151,7 @@ module nrc_regfile
         next.win_count = data[15:12];
         next.res_count = data[19:16];
         next.delay     = data[27:24];
+        next.refine    = data[30:28];
       end
       ZoneToneWord:   next.tone_inc = data[ToneWidth-1:0];
       ZoneAcqWord: begin
@@ -191,6 +194,13 @@ module nrc_regfile
       4'd11, 4'd11, 4'd12, 4'd12
   };
 
+  localparam logic [RefineWidth-1:0] ZoneRefineReset [Zones] = '{
+      3'd4, 3'd4, 3'd4, 3'd4,
+      3'd3, 3'd3, 3'd3, 3'd2,
+      3'd2, 3'd2, 3'd2, 3'd2,
+      3'd2, 3'd1, 3'd1, 3'd1
+  };
+
   localparam loop_gain_t ZoneAcqGainReset [Zones] = '{
       '{'{8'd227, -5'sd1}, '{8'd140, -5'sd2}}, '{'{8'd196, -5'sd1}, '{8'd198, -5'sd2}},
       '{'{8'd176, -5'sd1}, '{8'd201, -5'sd2}}, '{'{8'd149, -5'sd1}, '{8'd192, -5'sd2}},
@@ -223,6 +233,7 @@ module nrc_regfile
     entry.win_count = ZoneWinCountReset[zone];
     entry.res_count = WinCountWidth'(6);
     entry.delay     = ZoneDelayReset[zone];
+    entry.refine    = ZoneRefineReset[zone];
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
     entry.acq_gain  = ZoneAcqGainReset[zone];
     entry.trk_gain  = ZoneTrkGainReset[zone];
@@ -244,6 +255,7 @@ module nrc_regfile
     next.zone_win_count   = zone.win_count;
     next.zone_res_count   = zone.res_count;
     next.zone_delay       = zone.delay;
+    next.zone_refine      = zone.refine;
     next.zone_tone_inc    = zone.tone_inc;
     next.zone_acq_gain    = zone.acq_gain;
     next.zone_trk_gain    = zone.trk_gain;
@@ -402,6 +414,7 @@ module nrc_regfile
           reg_rdata_o[6:4]   = status_q.acq_state;
           reg_rdata_o[7]     = status_q.freq_valid;
           reg_rdata_o[8]     = status_q.load_held;
+          reg_rdata_o[9]     = status_q.load_refined;
           reg_rdata_o[15:12] = status_q.delay;
           read_only          = 1'b1;
         end
@@ -486,7 +499,7 @@ module nrc_regfile
         cfg_d.eq_tap[tap_index]       = reg_wdata_i[TapWidth-1:0];
         cfg_d.eq_tap_write[tap_index] = 1'b1;
       end else if (zone_hit) begin
-        zone_d[zone_index] = zone_write(zone_q[zone_index], zone_register, reg_wdata_i[28:0]);
+        zone_d[zone_index] = zone_write(zone_q[zone_index], zone_register, reg_wdata_i[30:0]);
       end else begin
         case (word)
           CtrlOffset[11:2]: begin
