@@ -6,45 +6,55 @@
 
 module nrc_acq_fit
   import nrc_pkg::*;
+  import nrc_acq_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // target and taps in use at an attempt start
-    input  logic                             start_i,
-    input  logic                             entry_i,
-    input  target_coef_t [              3:0] target_coef_i,
-    input  tap_t         [         Taps-1:0] taps_i,
-    input  logic         [   AngleWidth-1:0] phase_adj_i,
+    input  logic                               start_i,
+    input  logic                               entry_i,
+    input  target_coef_t [                3:0] target_coef_i,
+    input  tap_t         [           Taps-1:0] taps_i,
+    input  logic         [     AngleWidth-1:0] phase_adj_i,
     // CORDIC shared with the correlator
-    output logic                             aux_valid_o,
-    output logic         [     MagWidth-1:0] aux_x_o,
-    output logic         [     MagWidth-1:0] aux_y_o,
-    input  logic                             aux_ready_i,
-    input  logic                             aux_result_i,
+    output logic                               aux_valid_o,
+    output logic         [       MagWidth-1:0] aux_x_o,
+    output logic         [       MagWidth-1:0] aux_y_o,
+    input  logic                               aux_ready_i,
+    input  logic                               aux_result_i,
     // search settings
-    input  logic                             win32_i,
-    input  logic         [WinCountWidth-1:0] win_count_i,
-    input  logic         [   DelayWidth-1:0] delay_i,
-    input  logic         [    StepWidth-1:0] zone_step_i,
-    input  logic         [             15:0] freq_tol_i,
+    input  logic                               win32_i,
+    input  logic         [  WinCountWidth-1:0] win_count_i,
+    input  logic         [     DelayWidth-1:0] delay_i,
+    input  logic         [      StepWidth-1:0] zone_step_i,
+    input  logic         [               15:0] freq_tol_i,
     // loop state ahead of the load
-    input  logic         [    StepWidth-1:0] base_step_i,
-    input  logic signed  [    FreqWidth-1:0] freq_i,
+    input  logic         [      StepWidth-1:0] base_step_i,
+    input  logic signed  [      FreqWidth-1:0] freq_i,
     // window results, a window ending in word E in cycle c_E+9
-    output logic         [   AngleWidth-1:0] origin_o,
-    input  logic                             window_valid_i,
-    input  logic                             lead_i,
-    input  logic         [     MagWidth-1:0] mag_i,
-    input  logic         [   AngleWidth-1:0] angle_i,
-    input  logic         [   AngleWidth-1:0] delta_i,
-    input  logic         [   AngleWidth-1:0] load_theta_i,
-    input  logic                             detect_i,
+    output logic         [     AngleWidth-1:0] origin_o,
+    input  logic                               window_valid_i,
+    input  logic                               lead_i,
+    input  logic         [       MagWidth-1:0] mag_i,
+    input  logic         [     AngleWidth-1:0] angle_i,
+    input  logic         [     AngleWidth-1:0] delta_i,
+    input  logic         [     AngleWidth-1:0] load_theta_i,
+    input  logic                               detect_i,
+    // refinement: K of a finding window's search, and the windows after it
+    input  logic         [    RefineWidth-1:0] refine_count_i,
+    input  logic                               refine_armed_i,
+    input  logic                               refine_window_i,
+    input  logic                               refine_last_i,
     // load of slot E+12, in cycle c_E+12
-    output logic                             load_o,
-    output logic         [    StepWidth-1:0] step_o,
-    output logic         [    StepWidth-1:0] phase_o,
-    output logic signed  [    FreqWidth-1:0] freq_o,
-    output logic                             in_tol_o
+    output logic                               load_o,
+    output logic         [      StepWidth-1:0] step_o,
+    output logic         [      StepWidth-1:0] phase_o,
+    output logic signed  [      FreqWidth-1:0] freq_o,
+    output logic                               in_tol_o,
+    output logic         [RefineWordWidth-1:0] refine_words_o,
+    // refinement of slot R+13, the kick in cycle c_R+12 and dF' in c_R+13
+    output logic signed  [      KickWidth-1:0] kick_o,
+    output logic signed  [      FreqWidth-1:0] refine_freq_o
 );
 
   localparam int unsigned MaxWindows = (1 << WinCountWidth) - 1;
@@ -74,6 +84,11 @@ module nrc_acq_fit
   localparam int unsigned MagSumWidth = MagWidth + WinCountWidth;
   localparam int unsigned MagTestWidth = MagSumWidth + 4;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+  localparam int unsigned MaxRefined = MaxWindows + RefineMax;
+  localparam int unsigned RefinedWidth = $clog2(MaxRefined + 1);
+  localparam int unsigned RefineShift = 19;
+  localparam int unsigned NegStepWidth = 14;
+  localparam int unsigned KickProductWidth = SquareWidth + NegStepWidth + 1;
 
   localparam logic [AngleWidth-1:0] EighthTurn = 16'h2000;
 
@@ -109,6 +124,29 @@ module nrc_acq_fit
   endfunction
 
   localparam weights_t [MaxWindows:0] Weights = weight_table();
+
+  // The refined fit takes U = sum(m * d_m) and S1' with m counted from
+  // window 0 of the run, so S2' = 2 * U - (V' + 2k - 1) * S1'.
+  function automatic weights_t refined_weights(int unsigned count, int unsigned drop);
+    int unsigned span;
+    int          slope;
+    span                   = count * (count * count - 1);
+    slope                  = int'((2 * 6 * 65536 + span) / (2 * span));
+    refined_weights.newest = weight_t'((int'(count) - 1) * slope);
+    refined_weights.sum    = weight_t'(-(int'(count) + 2 * int'(drop) - 1) * slope);
+    refined_weights.moment = weight_t'(2 * slope);
+    refined_weights.mean   = weight_t'((2 * 65536 + count) / (2 * count));
+  endfunction
+
+  function automatic weights_t [1:0][MaxRefined:0] refined_table();
+    for (int drop = 0; drop < 2; drop++) begin
+      for (int count = 0; count <= MaxRefined; count++) begin
+        refined_table[drop][count] = refined_weights((count < 3) ? 3 : count, drop);
+      end
+    end
+  endfunction
+
+  localparam weights_t [1:0][MaxRefined:0] RefinedWeights = refined_table();
 
   // ===========================================================================
   // Settings of the previous search
@@ -239,20 +277,29 @@ module nrc_acq_fit
   // ===========================================================================
   // Settings of the search
   // ===========================================================================
-  // n_L - n_c = 8 * (11 - D) + N * V / 2 samples, V the windows fitted
+  // n_L - n_c = 8 * (11 - D) + N * V / 2 samples, V the windows fitted, and
+  // n_R - n_c' = 8 * (12 - D) + N * V' / 2 while a refinement is armed
   weights_t                        weights_q;
+  logic        [ RefinedWidth-1:0] refined_q;
+  logic                            refine_drop_q;
+  logic signed [    DistWidth-1:0] refined_distance;
   logic signed [    DistWidth-1:0] distance_q;
   logic        [WinCountWidth-1:0] windows;
   logic        [WinCountWidth-1:0] fitted;
   logic                            drop_lead;
 
   assign windows = (win_count < WinCountWidth'(2)) ? WinCountWidth'(2) : win_count;
-  assign fitted  = drop_lead ? windows - WinCountWidth'(1) : windows;
+  assign fitted = drop_lead ? windows - WinCountWidth'(1) : windows;
+  assign refined_distance = (DistWidth'(CenterWords + 1) - DistWidth'(delay_i)) * DistWidth'(8) +
+                            (DistWidth'(refined_q) << (win32_i ? 4 : 3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weights_q  <= '0;
       distance_q <= '0;
+    end else if (refine_armed_i) begin
+      weights_q  <= RefinedWeights[refine_drop_q][refined_q];
+      distance_q <= refined_distance;
     end else begin
       weights_q <= Weights[fitted];
       distance_q <= (DistWidth'(CenterWords) - DistWidth'(delay_i)) * DistWidth'(8) +
@@ -373,8 +420,11 @@ module nrc_acq_fit
   end
 
   // The CORDIC subtracts the origin in its last stage and returns the newest
-  // window's d as delta_i.
-  assign origin_o = history_q[windows-WinCountWidth'(2)];
+  // window's d as delta_i. The windows after a find keep the origin of the
+  // load's fit while a refinement is armed.
+  angle_t refine_origin_q;
+
+  assign origin_o = refine_armed_i ? refine_origin_q : history_q[windows-WinCountWidth'(2)];
 
   // ===========================================================================
   // Sums of the older windows, ahead of the next one
@@ -383,14 +433,32 @@ module nrc_acq_fit
   // against the angle now at age W - 2. With S1p = sum(d) and T = sum(a * d),
   // S2 of the next fit is (W - 1) * d_new + (W - 3) * S1p - 2 * T. Windows
   // are at least two cycles apart, which gives these sums two cycles.
-  angle_t                        by_age       [History];
-  angle_t                        next_origin;
-  diff_t                         diff_q       [Partial];
-  logic                          diff_valid_q;
-  logic signed [   SumWidth-1:0] sum_d;
-  logic signed [MomentWidth-1:0] moment_d;
-  logic signed [   SumWidth-1:0] sum_q;
-  logic signed [MomentWidth-1:0] moment_q;
+  angle_t                            by_age           [History];
+  angle_t                            next_origin;
+  diff_t                             diff_q           [Partial];
+  logic                              diff_valid_q;
+  logic signed [       SumWidth-1:0] sum_d;
+  logic signed [    MomentWidth-1:0] moment_d;
+  logic signed [       SumWidth-1:0] sum_q;
+  logic signed [    MomentWidth-1:0] moment_q;
+
+  logic signed [     AngleWidth-1:0] refine_diff_q;
+  logic        [  WinCountWidth-1:0] refine_windows_q;
+  logic        [   RefinedWidth-1:0] refine_index_q;
+  logic        [    RefineWidth-1:0] refine_count_q;
+  logic                              refine_base_q;
+  logic        [RefineWordWidth-1:0] refine_words_q;
+  logic signed [    MomentWidth-1:0] run_moment;
+  logic signed [    MomentWidth-1:0] window_moment;
+
+  assign run_moment = MomentWidth'(sum_q) * MomentWidth'($signed(
+      {1'b0, refine_windows_q - WinCountWidth'(2)}
+  )) - moment_q + MomentWidth'(refine_diff_q) * MomentWidth'($signed(
+      {1'b0, refine_windows_q - WinCountWidth'(1)}
+  ));
+  assign window_moment = MomentWidth'(refine_diff_q) * MomentWidth'($signed(
+      {1'b0, refine_index_q}
+  ));
 
   always_comb begin
     by_age[0] = angle_i;
@@ -422,12 +490,58 @@ module nrc_acq_fit
           diff_q[age] <= (age + 3 <= int'(windows)) ? diff_t'(by_age[age] - next_origin) : '0;
         end
       end
-      if (diff_valid_q) begin
+      if (diff_valid_q && refine_base_q) begin
+        sum_q    <= sum_q + SumWidth'(refine_diff_q);
+        moment_q <= run_moment;
+      end else if (diff_valid_q && refine_armed_i) begin
+        sum_q    <= sum_q + SumWidth'(refine_diff_q);
+        moment_q <= moment_q + window_moment;
+      end else if (diff_valid_q) begin
         sum_q    <= sum_d;
         moment_q <= moment_d;
       end
     end
   end
+
+  // ===========================================================================
+  // Refinement sums
+  // ===========================================================================
+  // While a refinement is armed, sum_q and moment_q hold S1 and U = sum(m *
+  // d_m) of the windows so far, m counted from window 0 of the run. In the
+  // cycle after the find they are formed from the load's S1p and T as U =
+  // (W - 2) * S1p - T + (W - 1) * d_new. Each later window adds d and m * d
+  // in the cycle after its result.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refine_diff_q    <= '0;
+      refine_windows_q <= '0;
+      refine_index_q   <= '0;
+      refine_count_q   <= '0;
+      refine_base_q    <= 1'b0;
+      refine_words_q   <= '0;
+      refine_origin_q  <= '0;
+      refined_q        <= '0;
+      refine_drop_q    <= 1'b0;
+    end else begin
+      refine_base_q <= window_valid_i && detect_i && (refine_count_i != '0);
+      if (window_valid_i) begin
+        refine_diff_q <= diff_t'(delta_i);
+      end
+      if (window_valid_i && detect_i) begin
+        refine_windows_q <= windows;
+        refine_index_q   <= RefinedWidth'(windows);
+        refine_count_q   <= refine_count_i;
+        refine_words_q   <= RefineWordWidth'(refine_count_i) << (win32_i ? 2 : 1);
+        refine_origin_q  <= history_q[windows-WinCountWidth'(2)];
+        refined_q        <= RefinedWidth'(fitted) + RefinedWidth'(refine_count_i);
+        refine_drop_q    <= drop_lead;
+      end else if (diff_valid_q && refine_armed_i && !refine_base_q) begin
+        refine_index_q <= refine_index_q + 1'b1;
+      end
+    end
+  end
+
+  assign refine_words_o = refine_words_q;
 
   // ===========================================================================
   // Slope and mean sums (stage 1, c_E+9)
@@ -439,6 +553,7 @@ module nrc_acq_fit
   fit_t   mean_sum_q;
   angle_t offset_q;
   logic   stage_1_q;
+  logic   refine_1_q;
 
   assign last_diff = diff_t'(delta_i);
   assign slope_sum = FitWidth'(last_diff) * FitWidth'(weights_q.newest) +
@@ -450,11 +565,13 @@ module nrc_acq_fit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_1_q   <= 1'b0;
+      refine_1_q  <= 1'b0;
       slope_sum_q <= '0;
       mean_sum_q  <= '0;
       offset_q    <= '0;
     end else begin
       stage_1_q   <= window_valid_i && detect_i;
+      refine_1_q  <= window_valid_i && refine_last_i;
       slope_sum_q <= slope_sum;
       mean_sum_q  <= mean_sum;
       offset_q    <= phase_req_q - origin_o - load_theta_i;
@@ -626,11 +743,114 @@ module nrc_acq_fit
   end
 
   // ===========================================================================
+  // Load line at n_R
+  // ===========================================================================
+  // psi_R - psi_0 = mean + ((sigma * (n_R - n_c)) >>> log2(N)) of the load,
+  // with n_R - n_c = n_L - n_c + 8 + K * N. It is formed two cycles after
+  // the find on a multiplier of its own, because the shared drift product
+  // is taken by the load's phase in the cycle before.
+  sigma_t                       line_sigma_q;
+  angle_t                       line_mean_q;
+  logic signed [ DistWidth-1:0] line_distance_q;
+  logic                         line_valid_q;
+  angle_t                       line_q;
+  logic signed [DriftWidth-1:0] line_drift;
+
+  assign line_drift = DriftWidth'(line_sigma_q) * DriftWidth'(line_distance_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_sigma_q    <= '0;
+      line_mean_q     <= '0;
+      line_distance_q <= '0;
+      line_valid_q    <= 1'b0;
+      line_q          <= '0;
+    end else begin
+      line_valid_q <= stage_1_q;
+      if (stage_1_q) begin
+        line_sigma_q <= sigma;
+        line_mean_q <= mean;
+        line_distance_q <= distance_q + DistWidth'(8) +
+                           (DistWidth'(refine_count_q) << (win32_i ? 5 : 4));
+      end
+      if (line_valid_q) begin
+        line_q <= line_mean_q + angle_t'(line_drift >>> (win32_i ? 5 : 4));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Kick and dF' of the refinement (stages 2 and 3, c_R+10 and c_R+11)
+  // ===========================================================================
+  // The refined fit's sigma' and mean' take the load's sums stage and its
+  // drift product, and dF' takes the load's path to freq_q. Stage 2 forms
+  // -dpsi, with psi_R - psi_R' from the load line, and stage 3 the kick.
+  localparam logic signed [AngleWidth-1:0] NegStepMax = 16'sd4096;
+  localparam logic signed [AngleWidth-1:0] NegStepMin = -16'sd4095;
+
+  angle_t                             refine_step;
+  logic signed [    NegStepWidth-1:0] neg_step;
+  logic signed [    NegStepWidth-1:0] neg_step_q;
+  logic signed [KickProductWidth-1:0] kick_product;
+  logic signed [KickProductWidth-1:0] kick_shifted;
+  logic signed [       KickWidth-1:0] kick_q;
+  logic signed [       FreqWidth-1:0] refine_freq_q;
+  logic                               refine_2_q;
+  logic                               refine_3_q;
+
+  // psi_R - psi_R' = -(psi_R' - psi_R), whose 0x8000 stands for +32768
+  assign refine_step = line_q - mean - angle_t'(drift >>> (win32_i ? 5 : 4));
+
+  always_comb begin
+    if ((refine_step == 16'h8000) || (diff_t'(refine_step) > NegStepMax)) begin
+      neg_step = NegStepWidth'(NegStepMax);
+    end else if (diff_t'(refine_step) < NegStepMin) begin
+      neg_step = NegStepWidth'(NegStepMin);
+    end else begin
+      neg_step = NegStepWidth'(diff_t'(refine_step));
+    end
+  end
+
+  // kick = -((Sq * dpsi) >>> 19) = (Sq * -dpsi + 2^19 - 1) >>> 19
+  assign kick_product = KickProductWidth'($signed(
+      {1'b0, square_q}
+  )) * KickProductWidth'(neg_step_q) + KickProductWidth'((1 << RefineShift) - 1);
+  assign kick_shifted = kick_product >>> RefineShift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      neg_step_q    <= '0;
+      kick_q        <= '0;
+      refine_freq_q <= '0;
+      refine_2_q    <= 1'b0;
+      refine_3_q    <= 1'b0;
+    end else begin
+      refine_2_q <= refine_1_q;
+      refine_3_q <= refine_2_q;
+      neg_step_q <= neg_step;
+      kick_q     <= KickWidth'(kick_shifted);
+      if (refine_3_q) begin
+        refine_freq_q <= freq_q;
+      end
+    end
+  end
+
+  assign kick_o        = kick_q;
+  assign refine_freq_o = refine_freq_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
-  `NRC_ASSERT(SigmaFits_A, !stage_1_q || (slope_sum_q >>> 16) == FitWidth'(sigma))
-  `NRC_ASSERT(FreqAddFits_A,
-              !stage_2_q || (freq_scaled == FreqProductWidth'(FreqWidth'(freq_scaled))))
+  `NRC_ASSERT(SigmaFits_A, !(stage_1_q || refine_1_q) || (slope_sum_q >>> 16) == FitWidth'(sigma))
+  `NRC_ASSERT(
+      FreqAddFits_A,
+      !(stage_2_q || refine_2_q) || (freq_scaled == FreqProductWidth'(FreqWidth'(freq_scaled))))
+  `NRC_ASSERT(KickFits_A,
+              !refine_2_q || (kick_shifted == KickProductWidth'(KickWidth'(kick_shifted))))
+  `NRC_ASSERT(RefineApartFromLoad_A,
+              !(refine_1_q && (stage_1_q || line_valid_q)) && !(refine_2_q && stage_2_q))
+  `NRC_ASSERT(RefineWindowsArmed_A, !(window_valid_i && refine_window_i) || refine_armed_i)
+  `NRC_ASSERT(RefineLastIsWindow_A, !(window_valid_i && refine_last_i) || refine_window_i)
   `NRC_ASSERT(SquareFits_A, (full_square >> 20) < (1 << SquareWidth))
   `NRC_ASSERT(PhaseBelowStep_A, !load_o || (phase_o < step_o))
   `NRC_ASSERT(StepSettledForLoad_A, load_o |-> $stable(step_o))

@@ -71,6 +71,7 @@ module nrc_acq_front
     logic [AttemptIdWidth-1:0] attempt;
     logic                      lead;     // first window of its search
     logic                      timeout;
+    logic [7:0]                index;    // window number in its search
   } window_tag_t;
 
   function automatic logic [StepWidth-1:0] clamp_step(logic signed [StepSumWidth-1:0] step);
@@ -84,6 +85,10 @@ module nrc_acq_front
 
   function automatic logic [WinCountWidth-1:0] window_count(logic [WinCountWidth-1:0] count);
     return (count < WinCountWidth'(2)) ? WinCountWidth'(2) : count;
+  endfunction
+
+  function automatic logic [RefineWidth-1:0] refine_count(logic [RefineWidth-1:0] count);
+    return (count > RefineWidth'(RefineMax)) ? RefineWidth'(RefineMax) : count;
   endfunction
 
   // ===========================================================================
@@ -132,6 +137,7 @@ module nrc_acq_front
     logic [WinCountWidth-1:0] win_count;
     logic [WinCountWidth-1:0] res_count;
     logic [DelayWidth-1:0]    delay;
+    logic [RefineWidth-1:0]   refine;
     logic [ToneWidth-1:0]     tone_inc;
     loop_gain_t               acq_gain;
     loop_gain_t               trk_gain;
@@ -157,6 +163,7 @@ module nrc_acq_front
           win_count: cfg_i.zone_win_count,
           res_count: cfg_i.zone_res_count,
           delay: cfg_i.zone_delay,
+          refine: cfg_i.zone_refine,
           tone_inc: cfg_i.zone_tone_inc,
           acq_gain: cfg_i.zone_acq_gain,
           trk_gain: cfg_i.zone_trk_gain,
@@ -262,6 +269,9 @@ module nrc_acq_front
   logic                              hit;
   logic                              detect;
   logic                              timeout;
+  logic         [   RefineWidth-1:0] search_refine_q;
+  logic         [   RefineWidth-1:0] prev_refine_q;
+  logic                              refine_feed;
 
   // A search entry leaves the windows of the previous search in flight. Their
   // run and window count are kept, so that a find still reaches its load slot
@@ -639,6 +649,8 @@ module nrc_acq_front
       res_count_q        <= WinCountWidth'(2);
       win_count_q        <= WinCountWidth'(2);
       win_count_prev_q   <= WinCountWidth'(2);
+      search_refine_q    <= '0;
+      prev_refine_q      <= '0;
       attempt_q_settings <= '0;
       epoch_q            <= '0;
       attempt_q          <= '0;
@@ -674,6 +686,8 @@ module nrc_acq_front
         epoch_q          <= epoch_q + 1'b1;
         win_count_q      <= start ? window_count(cfg_i.zone_win_count) : res_count_q;
         win_count_prev_q <= win_count_q;
+        search_refine_q  <= start ? refine_count(cfg_i.zone_refine) : '0;
+        prev_refine_q    <= search_refine_q;
         prev_win32_q     <= search_win32_q;
         prev_thresh_q    <= search_thresh_q;
         prev_target_q    <= search_target_q;
@@ -747,7 +761,8 @@ module nrc_acq_front
   logic       win_last;
   logic       win_lead;
 
-  assign feed = (state_q == FrontSearch) && !start && !search_entry && !end_low && !servo_high;
+  assign feed = ((state_q == FrontSearch) || refine_feed) && !start && !search_entry && !end_low &&
+                !servo_high;
   assign win_first = (win_pos_q == 2'd0);
   assign win_last = (win_pos_q == (search_win32_q ? 2'd3 : 2'd1));
   assign win_lead = (windows_done_q == '0);
@@ -791,6 +806,57 @@ module nrc_acq_front
   end
 
   // ===========================================================================
+  // Refinement windows
+  // ===========================================================================
+  // A find with K refinement windows arms the refinement, and the next K
+  // windows of its search must each hit. Any other window result disarms it.
+  // A find of the current search keeps the feed going in FrontRun up to
+  // window K after the finding window, within PRE_TIMEOUT windows.
+  logic [RefineWidth-1:0] window_refine;
+  logic                   refine_arm;
+  logic                   refine_window;
+  logic                   refine_last;
+  logic                   refine_armed_q;
+  logic [ EpochWidth-1:0] refine_epoch_q;
+  logic [RefineWidth-1:0] refine_left_q;
+  logic                   refine_feed_q;
+  logic [            8:0] refine_stop_q;
+
+  assign window_refine = window_current ? search_refine_q : prev_refine_q;
+  assign refine_arm = detect && (window_refine != '0);
+  assign refine_window = window_valid && refine_armed_q && (window_tag.epoch == refine_epoch_q) && hit;
+  assign refine_last = refine_window && (refine_left_q == RefineWidth'(1));
+  assign refine_feed   = (state_q == FrontRun) && refine_feed_q &&
+                         ({1'b0, windows_done_q} <= refine_stop_q) && (windows_done_q < window_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refine_armed_q <= 1'b0;
+      refine_epoch_q <= '0;
+      refine_left_q  <= '0;
+      refine_feed_q  <= 1'b0;
+      refine_stop_q  <= '0;
+    end else begin
+      if (window_valid && refine_arm) begin
+        refine_armed_q <= 1'b1;
+        refine_epoch_q <= window_tag.epoch;
+        refine_left_q  <= window_refine;
+      end else if (refine_window && !refine_last) begin
+        refine_left_q <= refine_left_q - 1'b1;
+      end else if (window_valid) begin
+        refine_armed_q <= 1'b0;
+      end
+
+      if (refine_arm && window_current && (state_d == FrontRun)) begin
+        refine_feed_q <= 1'b1;
+        refine_stop_q <= {1'b0, window_tag.index} + 9'(window_refine);
+      end else if (state_d != FrontRun) begin
+        refine_feed_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Correlator and fit
   // ===========================================================================
   logic                  aux_valid;
@@ -815,7 +881,7 @@ module nrc_acq_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_wait_q <= '0;
-    end else if (feed && timeout_window) begin
+    end else if (feed && timeout_window && (state_q == FrontSearch)) begin
       load_wait_q <= load_lead;
     end else if (before_load) begin
       load_wait_q <= load_wait_q - 1'b1;
@@ -851,7 +917,7 @@ module nrc_acq_front
       .search_first_i(search_entry),
       .window_first_i(win_first),
       .window_last_i (win_last),
-      .tag_i         ({epoch_q, attempt_q, win_lead, timeout_window}),
+      .tag_i         ({epoch_q, attempt_q, win_lead, timeout_window, windows_done_q}),
       .win32_i       (search_win32_q),
       .tone_inc_i    (tone_inc_q),
       .load_lead_i   (load_lead),
@@ -871,38 +937,45 @@ module nrc_acq_front
   );
 
   nrc_acq_fit u_fit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (start && !cfg_i.preset_mode),
-      .entry_i       (search_entry),
-      .target_coef_i (cfg_i.target.coef),
-      .taps_i        (taps_i),
-      .phase_adj_i   (cfg_i.phase_adj),
-      .aux_valid_o   (aux_valid),
-      .aux_x_o       (aux_x),
-      .aux_y_o       (aux_y),
-      .aux_ready_i   (aux_ready),
-      .aux_result_i  (aux_result),
-      .win32_i       (fit_win32),
-      .win_count_i   (win_count_q),
-      .delay_i       (delay_i),
-      .zone_step_i   (attempt_q_settings.zone_step),
-      .freq_tol_i    (cfg_i.freq_tol),
-      .base_step_i   (base_step_i),
-      .freq_i        (freq_i),
-      .origin_o      (origin),
-      .window_valid_i(window_valid),
-      .lead_i        (window_tag.lead),
-      .mag_i         (window_mag),
-      .angle_i       (window_angle),
-      .delta_i       (window_delta),
-      .load_theta_i  (window_theta),
-      .detect_i      (detect),
-      .load_o        (fit_load),
-      .step_o        (fit_o.step),
-      .phase_o       (fit_o.phase),
-      .freq_o        (fit_o.freq),
-      .in_tol_o      (fit_o.in_tol)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start && !cfg_i.preset_mode),
+      .entry_i        (search_entry),
+      .target_coef_i  (cfg_i.target.coef),
+      .taps_i         (taps_i),
+      .phase_adj_i    (cfg_i.phase_adj),
+      .aux_valid_o    (aux_valid),
+      .aux_x_o        (aux_x),
+      .aux_y_o        (aux_y),
+      .aux_ready_i    (aux_ready),
+      .aux_result_i   (aux_result),
+      .win32_i        (fit_win32),
+      .win_count_i    (win_count_q),
+      .delay_i        (delay_i),
+      .zone_step_i    (attempt_q_settings.zone_step),
+      .freq_tol_i     (cfg_i.freq_tol),
+      .base_step_i    (base_step_i),
+      .freq_i         (freq_i),
+      .origin_o       (origin),
+      .window_valid_i (window_valid),
+      .lead_i         (window_tag.lead),
+      .mag_i          (window_mag),
+      .angle_i        (window_angle),
+      .delta_i        (window_delta),
+      .load_theta_i   (window_theta),
+      .detect_i       (detect),
+      .refine_count_i (window_refine),
+      .refine_armed_i (refine_armed_q),
+      .refine_window_i(refine_window),
+      .refine_last_i  (refine_last),
+      .load_o         (fit_load),
+      .step_o         (fit_o.step),
+      .phase_o        (fit_o.phase),
+      .freq_o         (fit_o.freq),
+      .in_tol_o       (fit_o.in_tol),
+      .refine_words_o (fit_o.refine_words),
+      .kick_o         (fit_o.kick),
+      .refine_freq_o  (fit_o.refine_freq)
   );
 
   // ===========================================================================
@@ -919,6 +992,7 @@ module nrc_acq_front
       outcome_q[0] <= '{
           find: detect,
           timeout: timeout,
+          refine: refine_last,
           epoch: window_tag.epoch,
           mag: window_mag
       };
@@ -988,7 +1062,10 @@ module nrc_acq_front
 
   `NRC_ASSERT(FitWithOutcome_A, fit_load == outcome_o.find)
   `NRC_ASSERT(FindOrTimeout_A, !(detect && timeout))
-  `NRC_ASSERT(FeedOnlyInSearch_A, !feed || (state_q == FrontSearch))
+  `NRC_ASSERT(FeedOnlyInSearch_A, !feed || (state_q == FrontSearch) || refine_feed)
+  `NRC_ASSERT(RefineFeedWithCount_A, !refine_feed || (search_refine_q != '0))
+  `NRC_ASSERT(RefineNotOnFind_A, !(refine_window && detect))
+  `NRC_ASSERT(RefineLeftInRange_A, !refine_armed_q || (refine_left_q != '0))
   `NRC_ASSERT(WindowCountInRange_A, (win_count_q >= WinCountWidth'(2)))
   `NRC_ASSERT(OneToneUpdatePerWindow_A, !(tone_2_q && $past(tone_2_q)))
   `NRC_ASSERT(ZoneHeldInAttempt_A, busy |=> !busy || $stable(zone_settings))

@@ -20,6 +20,7 @@ package nrc_acq_pkg;
   localparam int unsigned FlightLimit = 8;  // attempts in flight up to the framer
   localparam int unsigned FlightWords = 128;  // words an attempt counts after its read gate falls
   localparam int unsigned AttemptWordsLog2 = 19;  // longest attempt, 2^19 words
+  localparam int unsigned RefineWordWidth = 5;  // words of the refinement windows, K*N/8
 
   // carried with each word through the delay line
   typedef struct packed {
@@ -47,6 +48,7 @@ package nrc_acq_pkg;
   typedef struct packed {
     logic                  find;
     logic                  timeout;
+    logic                  refine;   // a refinement, in the cycle before its slot
     logic [EpochWidth-1:0] epoch;
     logic [MagWidth-1:0]   mag;
   } outcome_t;
@@ -57,6 +59,9 @@ package nrc_acq_pkg;
     logic [StepWidth-1:0]        phase;
     logic signed [FreqWidth-1:0] freq;
     logic                        in_tol;
+    logic [RefineWordWidth-1:0]  refine_words;  // zero when the load is not refined
+    logic signed [KickWidth-1:0] kick;
+    logic signed [FreqWidth-1:0] refine_freq;
   } fit_result_t;
 
 endpackage
