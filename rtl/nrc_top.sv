@@ -190,6 +190,9 @@ module nrc_top
   logic                           freq_clear;
   logic                           freq_add_valid;
   logic signed [   FreqWidth-1:0] freq_add;
+  logic                           kick_valid;
+  logic signed [   KickWidth-1:0] kick;
+  logic                           kick_drop;
   loop_gain_t                     acq_gain;
   loop_gain_t                     trk_gain;
   logic                           lock_valid;
@@ -208,6 +211,7 @@ module nrc_top
   logic                           event_empty;
   logic                           attempt;
   logic                           load_held;
+  logic                           load_refined;
   tap_t        [        Taps-1:0] eq_tap;
 
   nrc_acq u_acq (
@@ -235,6 +239,9 @@ module nrc_top
       .freq_clear_o    (freq_clear),
       .freq_add_valid_o(freq_add_valid),
       .freq_add_o      (freq_add),
+      .kick_valid_o    (kick_valid),
+      .kick_o          (kick),
+      .kick_drop_o     (kick_drop),
       .acq_gain_o      (acq_gain),
       .trk_gain_o      (trk_gain),
       .vga_load_o      (vga_load),
@@ -249,7 +256,8 @@ module nrc_top
       .freq_valid_o    (freq_valid),
       .load_phase_o    (load_phase),
       .load_mag_o      (load_mag),
-      .load_held_o     (load_held)
+      .load_held_o     (load_held),
+      .load_refined_o  (load_refined)
   );
 
   nrc_nco u_nco (
@@ -312,6 +320,9 @@ module nrc_top
       .freq_clear_i    (freq_clear),
       .freq_add_valid_i(freq_add_valid),
       .freq_add_i      (freq_add),
+      .kick_valid_i    (kick_valid),
+      .kick_i          (kick),
+      .kick_drop_i     (kick_drop),
       .step_o          (loop_step),
       .flywheel_step_o (flywheel_step),
       .freq_o          (loop_freq),
@@ -443,6 +454,7 @@ module nrc_top
     status.load_mag     = load_mag;
     status.eq_tap       = eq_tap;
     status.load_held    = load_held;
+    status.load_refined = load_refined;
     status.delay        = delay;
     status.packet_cause = beat.cause;
     status.overflow     = drop;

@@ -38,6 +38,9 @@ module nrc_acq
     output logic                           freq_clear_o,
     output logic                           freq_add_valid_o,
     output logic signed [   FreqWidth-1:0] freq_add_o,
+    output logic                           kick_valid_o,
+    output logic signed [   KickWidth-1:0] kick_o,
+    output logic                           kick_drop_o,
     output loop_gain_t                     acq_gain_o,
     output loop_gain_t                     trk_gain_o,
     // gain
@@ -56,7 +59,8 @@ module nrc_acq
     output logic                           freq_valid_o,
     output logic        [   StepWidth-1:0] load_phase_o,
     output logic        [    MagWidth-1:0] load_mag_o,
-    output logic                           load_held_o
+    output logic                           load_held_o,
+    output logic                           load_refined_o
 );
 
   // ===========================================================================
@@ -136,6 +140,9 @@ module nrc_acq
       .freq_clear_o    (freq_clear_o),
       .freq_add_valid_o(freq_add_valid_o),
       .freq_add_o      (freq_add_o),
+      .kick_valid_o    (kick_valid_o),
+      .kick_o          (kick_o),
+      .kick_drop_o     (kick_drop_o),
       .acq_gain_o      (acq_gain_o),
       .trk_gain_o      (trk_gain_o),
       .lock_valid_i    (lock_valid_i),
@@ -145,7 +152,8 @@ module nrc_acq
       .state_o         (state_o),
       .load_phase_o    (load_phase_o),
       .load_mag_o      (load_mag_o),
-      .load_held_o     (load_held_o)
+      .load_held_o     (load_held_o),
+      .load_refined_o  (load_refined_o)
   );
 
   // ===========================================================================

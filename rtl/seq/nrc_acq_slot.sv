@@ -44,6 +44,10 @@ module nrc_acq_slot
     output logic                              freq_clear_o,
     output logic                              freq_add_valid_o,
     output logic signed [      FreqWidth-1:0] freq_add_o,
+    // refinement kick for the step of the next slot, dropped by this slot's word
+    output logic                              kick_valid_o,
+    output logic signed [      KickWidth-1:0] kick_o,
+    output logic                              kick_drop_o,
     // gain sets of the word whose sum reaches the loop filter
     output loop_gain_t                        acq_gain_o,
     output loop_gain_t                        trk_gain_o,
@@ -56,7 +60,8 @@ module nrc_acq_slot
     output acq_state_e                        state_o,
     output logic        [      StepWidth-1:0] load_phase_o,
     output logic        [       MagWidth-1:0] load_mag_o,
-    output logic                              load_held_o
+    output logic                              load_held_o,
+    output logic                              load_refined_o
 );
 
   localparam int unsigned Candidates = 4;
@@ -64,27 +69,35 @@ module nrc_acq_slot
   localparam int unsigned LockSumWidth = 24;
   localparam int unsigned ReserveWidth = EventCountWidth + 2;
   localparam int unsigned PushedWidth = $clog2(AttemptEvents + 1);
+  localparam int unsigned LoadWordsMax = RefineMax * 4 + 2;  // words after the load word in Load
 
   localparam logic [StepWidth-1:0] StepReset = 24'h80_0000;
 
   // ===========================================================================
   // Attempt registers
   // ===========================================================================
-  acq_state_e                   state_q;
-  acq_state_e                   state_d;
-  logic                         preset_q;
-  logic                         fresh_q;
-  logic                         resumed_q;
-  logic                         split_used_q;
-  logic       [SectorWidth-1:0] sector_bits_q;
-  logic       [SectorWidth-1:0] split_bits_q;
-  sync_cfg_t                    sync_q;
-  logic       [  StepWidth-1:0] zone_step_q;
-  logic       [  StepWidth-1:0] base_q;
-  bit_index_t                   acquire_end_q;
-  logic       [            1:0] load_age_q;
-  logic                         acquire_left;
-  logic                         open;
+  acq_state_e                       state_q;
+  acq_state_e                       state_d;
+  logic                             preset_q;
+  logic                             fresh_q;
+  logic                             resumed_q;
+  logic                             split_used_q;
+  logic       [    SectorWidth-1:0] sector_bits_q;
+  logic       [    SectorWidth-1:0] split_bits_q;
+  sync_cfg_t                        sync_q;
+  logic       [      StepWidth-1:0] zone_step_q;
+  logic       [      StepWidth-1:0] base_q;
+  bit_index_t                       acquire_end_q;
+  logic                             load_exit_q;
+  logic                             acquire_left;
+  logic                             open;
+  logic       [RefineWordWidth-1:0] load_count_q;
+  logic                             refinable;
+  logic                             refine_pending_q;
+  logic       [     EpochWidth-1:0] load_epoch_q;
+  logic                             kick_taken_q;
+  logic                             refine_apply;
+  logic                             load_refined_q;
 
   assign open = (state_q != AcqIdle);
 
@@ -187,7 +200,7 @@ module nrc_acq_slot
             end_cause     = CauseNoPreamble;
             close         = 1'b1;
             state_d       = AcqIdle;
-          end else if ((state_q == AcqLoad) && load_age_q[1]) begin
+          end else if ((state_q == AcqLoad) && load_exit_q) begin
             state_d = acquire_left ? AcqAcquire : AcqTrack;
           end else if ((state_q == AcqAcquire) && !acquire_left) begin
             state_d = AcqTrack;
@@ -306,9 +319,9 @@ module nrc_acq_slot
   assign nco_load_o = preset_load || find_load;
   assign nco_phase_o = preset_load ? attempt_i.preset_phase : fit_i.phase;
   assign nco_step_o = (state_q == AcqSearch) ? fit_i.step : attempt_i.zone_step;
-  assign freq_clear_o = (begin_attempt && tag_i.fresh) || (find_load && !held_load);
-  assign freq_add_valid_o = find_load && !held_load;
-  assign freq_add_o = fit_i.freq;
+  assign freq_clear_o = (begin_attempt && tag_i.fresh) || (find_load && !held_load) || refine_apply;
+  assign freq_add_valid_o = (find_load && !held_load) || refine_apply;
+  assign freq_add_o = kick_taken_q ? fit_i.refine_freq : fit_i.freq;
 
   always_comb begin
     base_step_o = base_q;
@@ -332,11 +345,9 @@ module nrc_acq_slot
       zone_step_q   <= StepReset;
       base_q        <= StepReset;
       acquire_end_q <= '0;
-      load_age_q    <= '0;
     end else begin
-      state_q    <= state_d;
-      base_q     <= base_step_o;
-      load_age_q <= {load_age_q[0], find_load};
+      state_q <= state_d;
+      base_q  <= base_step_o;
 
       if (begin_attempt) begin
         preset_q      <= tag_i.preset;
@@ -359,6 +370,57 @@ module nrc_acq_slot
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Load extension and refinement
+  // ---------------------------------------------------------------------------
+  // A load that sets F = dF with refinement windows keeps its words in Load
+  // for K * N / 8 + 2 slots after the load slot, and otherwise for one. The
+  // refinement of that load arrives in the cycle of slot s_R - 1, when the
+  // kick enters the step of slot s_R, and sets F = dF' in slot s_R. Both
+  // take flops only, apart from the gate and start of the slot's own word,
+  // which drop them late.
+  assign refinable = !held_load && (fit_i.refine_words != '0);
+  assign kick_valid_o = outcome_i.refine && (outcome_i.epoch == load_epoch_q) && refine_pending_q &&
+                        (state_q == AcqLoad);
+  assign kick_drop_o = kick_valid_o && (gate_event || tag_i.start);
+  assign kick_o = fit_i.kick;
+  assign refine_apply = kick_taken_q && !gate_event && !tag_i.start && (state_q == AcqLoad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_count_q     <= '0;
+      load_exit_q      <= 1'b0;
+      refine_pending_q <= 1'b0;
+      load_epoch_q     <= '0;
+      kick_taken_q     <= 1'b0;
+      load_refined_q   <= 1'b0;
+    end else begin
+      if (find_load) begin
+        load_count_q <= refinable ? fit_i.refine_words + RefineWordWidth'(2) : RefineWordWidth'(1);
+        load_exit_q  <= 1'b0;
+      end else if ((state_q == AcqLoad) && !load_exit_q) begin
+        load_count_q <= load_count_q - 1'b1;
+        load_exit_q  <= (load_count_q == RefineWordWidth'(1));
+      end
+
+      if (find_load) begin
+        refine_pending_q <= refinable;
+        load_epoch_q     <= tag_i.epoch;
+      end else if (kick_valid_o) begin
+        refine_pending_q <= 1'b0;
+      end
+      kick_taken_q <= kick_valid_o && !kick_drop_o;
+
+      if (find_load) begin
+        load_refined_q <= 1'b0;
+      end else if (refine_apply) begin
+        load_refined_q <= 1'b1;
+      end
+    end
+  end
+
+  assign load_refined_o = load_refined_q;
 
   // ---------------------------------------------------------------------------
   // End of Acquire
@@ -556,7 +618,15 @@ module nrc_acq_slot
   `NRC_ASSERT(LoadStepStable_A, nco_load_o |-> $stable(nco_step_o))
   `NRC_ASSERT(LoadPhaseBelowStep_A, !nco_load_o || (nco_phase_o < nco_step_o))
   `NRC_ASSERT(FindLoadOnlyInSearch_A, !find_load || (state_q == AcqSearch))
-  `NRC_ASSERT(LoadEndsAfterLoadWord_A, (state_q == AcqLoad) |-> ##[0:3] (state_q != AcqLoad))
+  `NRC_ASSERT(LoadEndsAfterLoadWords_A,
+              (state_q == AcqLoad) |-> ##[0:LoadWordsMax+2] (state_q != AcqLoad))
+  `NRC_ASSERT(RefineAfterMeasuredLoad_A,
+              !refine_apply || (refine_pending_q == 1'b0 && !load_held_q))
+  `NRC_ASSERT(RefineOnInactiveWord_A, !refine_apply || (loop_o == LoopOff))
+  `NRC_ASSERT(RefineInsideLoad_A, !refine_apply || !load_exit_q)
+  `NRC_ASSERT(KickOnlyBeforeRefineSlot_A,
+              !kick_taken_q || refine_apply || gate_event || tag_i.start)
+  `NRC_ASSERT(KickApartFromLoad_A, !(kick_valid_o && (find_load || preset_load || begin_attempt)))
   `NRC_ASSERT(LockOnlyInAttempt_A, !want[SlotLock] || open)
   `NRC_ASSERT(
       AcquireLeftExact_A,

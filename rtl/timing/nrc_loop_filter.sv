@@ -22,6 +22,10 @@ module nrc_loop_filter
     input  logic                        freq_clear_i,
     input  logic                        freq_add_valid_i,
     input  logic signed [FreqWidth-1:0] freq_add_i,
+    // kick of a refinement, and its drop by a gate event of the current slot
+    input  logic                        kick_valid_i,
+    input  logic signed [KickWidth-1:0] kick_i,
+    input  logic                        kick_drop_i,
     // step of the next word in read, its flywheel step outside, integrator
     output logic        [StepWidth-1:0] step_o,
     output logic        [StepWidth-1:0] flywheel_step_o,
@@ -219,7 +223,8 @@ module nrc_loop_filter
   logic       [StepWidth-1:0] step_q;
 
   assign low_sum    = {1'b0, freq_q[FreqShift-1:0]} + {1'b0, integ_q[FreqShift-1:0]};
-  assign prop_term  = raw_step_t'(prop_q);
+  // The kick of a refinement takes the place of the proportional term
+  assign prop_term  = kick_valid_i ? raw_step_t'(kick_i) : raw_step_t'(prop_q);
   assign held_high  = raw_step_t'(freq_q >>> FreqShift);
   assign integ_high = raw_step_t'(integ_q >>> FreqShift);
   assign load_high  = raw_step_t'(freq_add_i >>> FreqShift);
@@ -248,7 +253,9 @@ module nrc_loop_filter
       step_term_used     = step_term(prop_term, '0, '0, 1'b0);
       flywheel_term_used = step_term('0, '0, '0, 1'b0);
     end else begin
-      step_term_used     = step_term_next;
+      // A kick dropped late leaves the step without a proportional term,
+      // which is zero in the slot nine before a refinement
+      step_term_used     = kick_drop_i ? flywheel_term_next : step_term_next;
       flywheel_term_used = flywheel_term_next;
     end
   end
@@ -335,8 +342,12 @@ module nrc_loop_filter
   `NRC_COVER(IntegratorSaturates_C, freq_over || freq_under)
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
   `NRC_ASSERT(FlywheelInRange_A, flywheel_q >= StepMin && flywheel_q <= StepMax)
-  `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_q == '0) |-> (flywheel_d == step_d))
-  `NRC_ASSERT(SplitStepMatchesSum_A, step_d == clamp_step(base_only + prop_term + freq_high))
+  `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_term == '0) |-> (flywheel_d == step_d))
+  `NRC_ASSERT(KickDropExact_A, !kick_drop_i || (prop_q == '0))
+  `NRC_ASSERT(KickDropOnlyWithKick_A, !kick_drop_i || kick_valid_i)
+  `NRC_ASSERT(KickApartFromLoad_A, !(kick_valid_i && (freq_clear_i || freq_add_valid_i)))
+  `NRC_ASSERT(SplitStepMatchesSum_A, step_d == clamp_step(
+              base_only + (kick_drop_i ? '0 : prop_term) + freq_high))
   `NRC_ASSERT(SplitFlywheelMatchesSum_A, flywheel_d == clamp_step(base_only + freq_high))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
   `NRC_ASSUME(LoadOnQuietWord_M, !freq_add_valid_i || integ_q == '0)

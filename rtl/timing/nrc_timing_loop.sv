@@ -23,6 +23,10 @@ module nrc_timing_loop
     input  logic                           freq_clear_i,
     input  logic                           freq_add_valid_i,
     input  logic signed [   FreqWidth-1:0] freq_add_i,
+    // refinement kick in place of the proportional term
+    input  logic                           kick_valid_i,
+    input  logic signed [   KickWidth-1:0] kick_i,
+    input  logic                           kick_drop_i,
     // NCO step and integrator
     output logic        [   StepWidth-1:0] step_o,
     output logic        [   StepWidth-1:0] flywheel_step_o,
@@ -190,6 +194,9 @@ module nrc_timing_loop
       .freq_clear_i    (freq_clear_i),
       .freq_add_valid_i(freq_add_valid_i),
       .freq_add_i      (freq_add_i),
+      .kick_valid_i    (kick_valid_i),
+      .kick_i          (kick_i),
+      .kick_drop_i     (kick_drop_i),
       .step_o          (step_o),
       .flywheel_step_o (flywheel_step_o),
       .freq_o          (freq_o)
