@@ -111,11 +111,15 @@ suspend, resume, loss of lock, end).
 The search part also applies the start holds of the specification. A
 counter of words since the last start or resume enforces the eight-word
 spacing, and a three-stage record of zone-field changes holds a start for
-the word of a change and the two words after it. The zone fields, CTRL.ZONE,
-PHASE_PRESET, SECTOR_BITS and SPLIT_BITS are compared with their values of
-the previous cycle, from the register file's flops. The register file forms
-the selected zone's fields from the written values, so a write of CTRL.ZONE
-changes the index and the fields on the same edge and counts as one change.
+the word of a change and the two words after it. A change is taken from
+``cfg.zone_change``, which the register file registers from a compare of
+its next and current zone fields, CTRL.ZONE, PHASE_PRESET, SECTOR_BITS and
+SPLIT_BITS. The flag is high in exactly the cycles in which these fields
+differ from their values of the previous cycle, and the search part also
+counts the first cycle after reset as a change. The register file forms
+the selected zone's fields from the written values, so a write of
+CTRL.ZONE changes the index and the fields on the same edge and counts as
+one change.
 The attempts in flight are counted by a FIFO of eight 8-bit expiry words,
 written at the first read-gate low after each start and popped when a
 free-running word counter reaches the entry. A start needs fewer than eight
@@ -132,11 +136,12 @@ that is known a word ahead (the armed flag, the spacing, the older part of
 the zone-change record and the attempts in flight) is formed from the
 values after the coming edge and held in one flop. The copy is that flop
 ANDed with the read and servo gates of the current word, a room flag and
-the zone-field equality compare, which cannot be formed earlier. The slot
-part forms both room flags a word ahead from the queue count and its
-reservations after the edge, and the split test that selects between them
-is registered from the sector fields in the same way. An assertion checks
-that the copy equals the start in every cycle.
+the zone-change flag. The slot part forms both room flags a word ahead
+from the queue count and its reservations after the edge, and the split
+test that selects between them is registered from the sector fields in the
+same way. Assertions check that the copy equals the start in every cycle,
+and that the zone-change flag equals a compare of the zone fields with a
+registered copy in every cycle after the first.
 
 The frequency-valid flag relies on packets completing one per attempt in
 start order. The search part counts the attempts whose packets have not
@@ -1720,18 +1725,17 @@ including its port budgets.
      - Positions formed twice, for a running word and a load word, to take
        the load off the phase path
    * - ``nrc_acq``
-     - 95,437
-     - 7,084
-     - 12,089
+     - 89,787
+     - 6,889
+     - 11,484
      - 47,370
-     - 2.01
-     - −242.3
+     - 1.90
+     - −321.4
      - Correlator, cosine-table lookups, fit, 16-entry event queue that
        carries 116 bits of attempt settings in every entry (section
        `Excess`_). The estimate is that of the unit before the first-window
-       tests and the restart rules, and the run that of the unit before the
-       correlator's held load phase (16 flops). The failing paths start at
-       the unit's ``cfg_i`` input
+       tests and the restart rules. The failing paths start at the unit's
+       inputs (section `Paths left open`_)
    * - ``nrc_det_engine``
      - 23,178
      - 1,599
@@ -1792,12 +1796,12 @@ including its port budgets.
      - +363.6
      - Shared MAC (16 products), CORDIC, window plan and result FIFOs
    * - ``nrc_regfile``
-     - 31,790
-     - 4,902
-     - 4,244
+     - 31,973
+     - 4,903
+     - 4,377
      - 11,296
-     - 2.81
-     - −139.7
+     - 2.83
+     - −339.8
      - Zone table of 16 by 169 bits, two servo weight banks, configuration
        and status registers, and the read select, which the estimate leaves
        out. Every flop is reset. The failing paths run from the unit's
@@ -1899,6 +1903,16 @@ step, are now formed beside those of a running word, so the load only picks
 one set of positions and comparisons. The path from ``load_i`` takes
 0.63 ns instead of 1.24 ns, and the NCO grows from 3,969 to 5,787 cells.
 
+The zone-field compare of the start hold is made in the register file on
+the next configuration and registered as ``cfg.zone_change``, so the start
+takes the flag from one flop instead of a compare of about 250 bits. In the
+``nrc_acq`` unit run the path from ``cfg_i`` to ``start_o`` takes 0.16 ns
+instead of 0.63 ns and the one to ``tag_o`` 0.32 ns instead of 0.72 ns, and
+the failing endpoints fall from 484 to 39. The copy of the zone fields is
+kept for an assertion alone, so the unit loses 209 flops. In the
+``nrc_regfile`` unit run the flag is the worst register endpoint, reached
+1.01 ns after the address input (+479.6 ps).
+
 Paths left open
 ---------------
 
@@ -1906,9 +1920,10 @@ The 11 failing endpoints of the ``nrc_timing_loop`` unit run go from
 ``eq_i`` through the slicer decisions to the phase terms of e6 (−46.6 ps).
 ``eq_i`` is the output register of the equalizer, so the paths fail only
 against the input budget of the unit run. In the same way the failing paths
-of the ``nrc_acq`` run start at its ``cfg_i`` input (the zone-change compare
-in series with the start and the correlator's first lane phases) and those
-of the ``nrc_regfile`` run go from its address input to its read data
-output. In the whole design all three end on flops with positive slack
-(section `Whole design`_), and no path needed a change to a timing of the
+of the ``nrc_acq`` run start at its inputs (24 of the 39 endpoints on the
+way from ``slot_tag_i`` to ``base_step_o``, the others from ``xd_word_i``,
+``cfg_i``, ``bit_count_i``, ``freq_i`` and ``sb_i``) and those of the
+``nrc_regfile`` run go from its address input to its read data output. In
+the whole design all three end on flops with positive slack (section
+`Whole design`_), and no path needed a change to a timing of the
 specification.

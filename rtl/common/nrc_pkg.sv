@@ -287,6 +287,8 @@ package nrc_pkg;
     loop_gain_t zone_trk_gain;
     logic [MagWidth-1:0] zone_pre_thresh;
     logic [MagWidth-1:0] zone_tone_target;
+    // high in the cycle after an edge that changed a field of the start hold
+    logic zone_change;
     // acquisition, gain loop and lock monitor
     logic [15:0] acq_bits;
     logic [7:0] pre_timeout;

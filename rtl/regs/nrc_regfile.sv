@@ -543,13 +543,49 @@ module nrc_regfile
     cfg_d = cfg_with_zone(cfg_d, zone_d[cfg_d.zone]);
   end
 
+  // ===========================================================================
+  // Start hold flag
+  // ===========================================================================
+  // Most fields of the argument are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cfg_t hold_fields(cfg_t cfg);
+    /* verilator lint_on UNUSEDSIGNAL */
+    cfg_t fields = '0;
+    fields.zone             = cfg.zone;
+    fields.phase_preset     = cfg.phase_preset;
+    fields.zone_step        = cfg.zone_step;
+    fields.zone_vga         = cfg.zone_vga;
+    fields.zone_win32       = cfg.zone_win32;
+    fields.zone_win_count   = cfg.zone_win_count;
+    fields.zone_res_count   = cfg.zone_res_count;
+    fields.zone_delay       = cfg.zone_delay;
+    fields.zone_tone_inc    = cfg.zone_tone_inc;
+    fields.zone_acq_gain    = cfg.zone_acq_gain;
+    fields.zone_trk_gain    = cfg.zone_trk_gain;
+    fields.zone_pre_thresh  = cfg.zone_pre_thresh;
+    fields.zone_tone_target = cfg.zone_tone_target;
+    fields.sector_bits      = cfg.sector_bits;
+    fields.split_bits       = cfg.split_bits;
+    return fields;
+  endfunction
+
+  // The acquisition front holds a start in the word in which a hold field
+  // changes. The compare is made here on cfg_d and registered, because in
+  // the front it would lie in series with the start.
+  logic zone_change_d;
+  logic zone_change_q;
+
+  assign zone_change_d = (hold_fields(cfg_d) != hold_fields(cfg_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q  <= CfgReset;
-      zone_q <= ZoneReset;
+      cfg_q         <= CfgReset;
+      zone_q        <= ZoneReset;
+      zone_change_q <= 1'b0;
     end else begin
-      cfg_q  <= cfg_d;
-      zone_q <= zone_d;
+      cfg_q         <= cfg_d;
+      zone_q        <= zone_d;
+      zone_change_q <= zone_change_d;
     end
   end
 
@@ -557,13 +593,15 @@ module nrc_regfile
   logic unused_status;
   assign unused_status = status_q.servo_rise;
 
-  // The servo fields of cfg_q stay at reset, since nrc_servo_regs holds them
+  // The servo fields and the zone-change flag of cfg_q stay at reset, since
+  // they are registered apart
   always_comb begin
-    cfg_o          = cfg_q;
-    cfg_o.sv_en    = sv_en;
-    cfg_o.sv_mark  = sv_mark;
-    cfg_o.sv_burst = sv_burst;
-    cfg_o.sv_bank  = sv_bank;
+    cfg_o             = cfg_q;
+    cfg_o.zone_change = zone_change_q;
+    cfg_o.sv_en       = sv_en;
+    cfg_o.sv_mark     = sv_mark;
+    cfg_o.sv_burst    = sv_burst;
+    cfg_o.sv_bank     = sv_bank;
   end
 
   // ===========================================================================
@@ -677,6 +715,8 @@ module nrc_regfile
   `NRC_ASSERT(ReadOnlyWriteRefused_A, reg_write_i && read_only |-> reg_err_o)
   `NRC_ASSERT(UnmappedRefused_A, !mapped |-> reg_err_o && (reg_rdata_o == '0))
   `NRC_ASSERT(ZoneOnlyByWrite_A, !$past(write_en) |-> $stable(zone_q) && $stable(cfg_q.zone))
+  `NRC_ASSERT(ZoneChangeByWrite_A, zone_change_q |-> $past(write_en))
+  `NRC_ASSERT(HoldFlagApart_A, !cfg_q.zone_change)
   `NRC_ASSERT(ZoneHitInRange_A, zone_hit |-> reg_addr_i inside {[ZoneOffset : ZoneEndOffset - 1]})
   `NRC_ASSERT(ZoneHitMapped_A, zone_hit |-> reg_addr_i[4:2] != ZoneUnmappedWord)
   `NRC_ASSERT(FlagClearedByWrite_A, ($past(irq_status_q) & ~$past(irq_clear) & ~irq_status_q) == '0)

@@ -119,8 +119,9 @@ module nrc_acq_front
   // The load step and preset phase reach their registers two cycles after a
   // write, and the NCO needs the load step stable for the cycle before a
   // start without delay. A start therefore waits out the word of a change
-  // and the two words after it. The split test of a start then reads the
-  // registered sector fields, which keeps its comparator off the start path.
+  // and the two words after it. The change is taken from the register
+  // file's flag, and the split test of a start reads the registered sector
+  // fields, which keeps both comparators off the start path.
   localparam int unsigned HoldWords = 3;
 
   typedef struct packed {
@@ -166,7 +167,7 @@ module nrc_acq_front
           split_bits: cfg_i.split_bits
       };
   // The first cycle out of reset counts as a change
-  assign zone_change = !fields_seen_q || (zone_fields != zone_fields_q);
+  assign zone_change = !fields_seen_q || cfg_i.zone_change;
   assign zone_hold = zone_change || (|zone_change_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,6 +181,10 @@ module nrc_acq_front
       zone_change_q <= {zone_change_q[HoldWords-3:0], zone_change};
     end
   end
+
+  // The copy of the fields is kept for this check only
+  `NRC_ASSERT(ZoneChangeFlag_A,
+              !fields_seen_q || (cfg_i.zone_change == (zone_fields != zone_fields_q)))
 
   // ===========================================================================
   // Frequency-valid flag
@@ -585,8 +590,8 @@ module nrc_acq_front
   // The start enables several hundred flops, and its buffer tree would lie
   // on the path through the delay line and the slot part to the NCO. The tag
   // and the ports therefore take a copy whose terms known a word ahead come
-  // from one flop, leaving the gates, the room and the zone compare of the
-  // current word in series. The copy equals the start in every cycle.
+  // from one flop, leaving the gates, the room and the zone-change flag of
+  // the current word in series. The copy equals the start in every cycle.
   logic start_ready_q;
   logic tag_entry;
 
