@@ -572,6 +572,7 @@ module nrc_regfile
     fields.zone_win_count   = cfg.zone_win_count;
     fields.zone_res_count   = cfg.zone_res_count;
     fields.zone_delay       = cfg.zone_delay;
+    fields.zone_refine      = cfg.zone_refine;
     fields.zone_tone_inc    = cfg.zone_tone_inc;
     fields.zone_acq_gain    = cfg.zone_acq_gain;
     fields.zone_trk_gain    = cfg.zone_trk_gain;

@@ -440,9 +440,9 @@ module nrc_acq_front
   // taken as a wedge and may resume, but the resume holds no start until a
   // find confirms it. A timeout voids the resumed search and restores the
   // spacing, so such a wedge leaves no trace, as in the slot part, which
-  // applies the timeout first. A start ahead of the result also voids the
-  // resumed search, and the previous search then ends by its timeout because
-  // its windows are two searches old.
+  // applies the timeout first. A start ahead of the result, not in its
+  // cycle, also voids the resumed search, and the previous search then ends
+  // by its timeout because its windows are two searches old.
   logic                  wedge_late_q;
   logic [EpochWidth-1:0] late_epoch_q;
 
@@ -450,7 +450,7 @@ module nrc_acq_front
                          (detect || timeout);
   assign late_timeout = late_result && timeout;
   assign late_void     = (late_timeout && (late_resume_q || tag_resume)) ||
-                         (tag_start && late_resume_q);
+                         (tag_start && late_resume_q && !late_result);
   assign late_resume_d = !tag_start && !late_result &&
                          (late_resume_q || (tag_resume && wedge_late_q));
 
