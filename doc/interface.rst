@@ -1175,9 +1175,10 @@ that start is spaced from the previous start alone and not from the resume
 word. A start on word ``w_f + 8`` or earlier also drops the find. The
 windows after the find then make their tone updates, the attempt ends by
 the timeout of its window number PRE_TIMEOUT in slot ``w_e + 12``, and its
-packet is NO_PREAMBLE (rule 0 of section `Packet outcome`_). A start on word
-``w_f + 9`` keeps the find, the suspend and the resume of the attempt, and
-from word ``w_f + 10`` on the resume word holds starts as usual.
+packet is NO_PREAMBLE (rule 0 of section `Packet outcome`_). Its resumed
+search makes no tone update. A start on word ``w_f + 9`` keeps the find, the
+suspend and the resume of the attempt, and from word ``w_f + 10`` on the
+resume word holds starts as usual.
 
 The outcome of a zone or register write depends on where it is applied, as
 given in the following table. The loop gains follow the slot rule of

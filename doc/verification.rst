@@ -248,6 +248,18 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        that times out with a second wedge near its slot, in zones 4, 10
        and 15, with rises 2 and 9 words after the wedge, against the model
      - ``tb_top timeout_wedge_probe`` (``+pclk_on_clk``)
+   * - Late wedge after a find, with the read gate held after the resume
+       until the resumed search has formed windows, then a rise near
+       w_f + 9, with ZONE_THRESH 15000, ZONE_TARGET 39000 and AGC_GAIN KT 1,
+       ET 5, KG 2, EG 6: in zone 12 (PRE_TIMEOUT 7, one-word wedge on
+       w_e + 2) the start on w_f + 9 and one held by the resume word, starts
+       on w_f + 8 in zones 13 and 15, and 200 random cases a seed over the
+       zones of DELAY 7 to 12. ``vga_code_o`` on every edge and the packets
+       are held against the model, the model's start against the rule and
+       its A at the landing edge of each resumed window against the tone
+       rule of the resumed search
+     - ``tb_top late_resume_tone`` (``+pclk_on_clk``, ``+resume_cases=N``
+       with ``+keep_going`` for the random cases)
    * - Preset-mode split sector suspended inside its first part, resumed,
        and ended by a second wedge, with the assertions on
      - ``tb_top split_resume_twice``

@@ -245,6 +245,7 @@ class nrc_model;
   bit                      late_resumed;
   longint                  late_tone_words     [   $];
   longint                  late_tones          [   $];
+  longint                  resumed_tone_words  [   $];
 
   // correlator
   longint                  search_sample;
@@ -1145,6 +1146,7 @@ class nrc_model;
     if (hit) begin
       word_tone_hit[slot_of(w)] = 1;
       word_tone[slot_of(w)] = tone;
+      if (late_load != null && late_resumed) resumed_tone_words.push_back(w);
     end
 
     // found, else timed out
@@ -1205,10 +1207,14 @@ class nrc_model;
     late_resumed = 0;
     late_tone_words = after_find_words;
     late_tones = after_find_tones;
+    resumed_tone_words.delete();
   endfunction
 
   // A start before the find is known turns the find into a timeout of the
-  // last window, which ends the attempt ahead of its wedge.
+  // last window, which ends the attempt ahead of its wedge. The windows
+  // after the find get their tone updates back, and those of the resumed
+  // search are taken out before they land, because the attempt had already
+  // ended when that search began.
   function void void_late_find();
     nrc_slot_event kept[$];
     nrc_slot_event timeout_item;
@@ -1224,6 +1230,10 @@ class nrc_model;
     foreach (late_tone_words[i]) begin
       word_tone_hit[slot_of(late_tone_words[i])] = 1;
       word_tone[slot_of(late_tone_words[i])] = late_tones[i];
+    end
+    foreach (resumed_tone_words[i]) begin
+      word_tone_hit[slot_of(resumed_tone_words[i])] = 0;
+      word_tone[slot_of(resumed_tone_words[i])] = 0;
     end
   endfunction
 

@@ -706,6 +706,380 @@ class nrc_test_timeout_wedge_probe extends nrc_order_test;
 endclass
 
 // =============================================================================
+// Restarts after a late wedge that follow a resumed search
+// =============================================================================
+// The first gate rises over a preamble tone that runs on into the next
+// sector's preamble, so window WIN_COUNT finds and every later window
+// passes the threshold, unless PRE_TIMEOUT ends the search one window
+// earlier. A wedge follows from the slot of window PRE_TIMEOUT on, the
+// resumed search forms windows until the read gate falls, and the gate
+// rises again around w_f + 9 into a split sector. vga_code_o on every edge
+// and every packet are held against the model, the model's start against
+// the start rule, and the model's A at the landing edge of each resumed
+// window against the tone rule of the resumed search.
+class nrc_test_late_resume_tone extends nrc_order_test;
+
+  localparam int Threshold = 15000;
+  localparam int Target = 39000;
+  localparam int WedgeWords = 20;
+  localparam int FirstVga = 108;
+  localparam int NextVga = 126;
+  localparam int LastWedgeWord = 9;
+  localparam int LongestWedge = 4;
+  localparam int LongestHigh = 5;
+  localparam int LongestLow = 3;
+  // KT 1, ET 5, KG 2, EG 6
+  localparam logic [31:0] AgcGain = 32'h0501_0602;
+
+  // model's A after each edge
+  int unsigned gain_model[longint];
+
+  // cases and failed cases by kind of wedge and, after a late one, by
+  // start word less w_f and whether a resumed window completed
+  int          tally_cases[string];
+  int          tally_failed[string];
+
+  task trace_gain();
+    forever begin
+      @(negedge env.vif.clk);
+      #2ps;
+      gain_model[env.word] = env.model.gain_int();
+    end
+  endtask
+
+  // The VGA preset of the next start, written once the first attempt has
+  // latched its zone and three words before the next rise.
+  task set_next_vga(int z, longint first_rise, longint next_rise, string what);
+    wait_for_word(first_rise + 1);
+    zone_setup[z].vga = NextVga;
+    write_live(nrc_off_zone_cfg(z), zone_cfg_word(z));
+    if (env.word + 3 >= next_rise)
+      fail_test(
+          $sformatf(
+          "%s: the VGA write completed at word %0d, next rise at %0d", what, env.word, next_rise));
+  endtask
+
+  // ===========================================================================
+  // Rules
+  // ===========================================================================
+  // Start word of the second attempt. After a find the wedge suspends the
+  // attempt, and after a timeout only a wedge in the timeout slot does.
+  // The resume word holds the next start for eight words, except after a
+  // late wedge with a find, where a start up to w_f + 9 is spaced from the
+  // first start alone and one up to w_f + 8 drops the find.
+  function longint rule_start(longint find_end, longint last_window, longint wedge, longint resume,
+                              longint fall, longint next_rise, bit found, int delay,
+                              output bit resumed, output bit late, output bit dropped);
+    longint result_slot = (found ? find_end : last_window) + SlotLag;
+    bit     suspended = found || wedge + delay == result_slot;
+    longint start = next_rise;
+    late    = found && wedge + delay > last_window + SlotLag;
+    resumed = suspended && fall > resume;
+    if (resumed && !(late && next_rise <= find_end + 9) && start < resume + 8) start = resume + 8;
+    dropped = late && resumed && start <= find_end + 8;
+    return start;
+  endfunction
+
+  // The resumed windows end on words resume + 2, + 4 and on, before the
+  // fall, and each lands twelve edges later. A dropped find leaves A alone
+  // on those edges, and otherwise each window's tone update moves it. An
+  // edge that also loads the next start's preset is skipped. A window
+  // within 32 of TONE_TARGET would move A by nothing, and the VGA presets
+  // here keep the tone well below that.
+  function void check_resumed_tones(longint resume, longint fall, longint start, bit dropped,
+                                    string what);
+    for (longint ends = resume + WindowWords; ends < fall; ends += WindowWords) begin
+      longint landing = ends + SlotLag;
+      longint moved;
+      if (landing == start + 1) continue;
+      if (!gain_model.exists(landing) || !gain_model.exists(landing - 1))
+        fail_test($sformatf("%s: no model gain traced for edge %0d", what, landing));
+      moved = longint'(gain_model[landing]) - longint'(gain_model[landing-1]);
+      if (dropped && moved != 0)
+        case_failed($sformatf(
+                    "%s: the model moves A by %0d at edge %0d, where the resumed window ending on word %0d lands, and the rule gives no tone update",
+                    what,
+                    moved,
+                    landing,
+                    ends
+                    ));
+      if (!dropped && moved == 0)
+        case_failed($sformatf(
+                    "%s: the model leaves A at %0d on edge %0d, where the tone update of the resumed window ending on word %0d lands",
+                    what,
+                    gain_model[landing],
+                    landing,
+                    ends
+                    ));
+    end
+  endfunction
+
+  static function string packet_text(nrc_packet packet);
+    return $sformatf("%s/%0d bits", packet.bad ? cause_name(packet.cause) : "good",
+                     packet.data.size());
+  endfunction
+
+  function void check_codes(longint from, longint to, longint last_window, string what);
+    for (longint e = from; e <= to; e++) begin
+      if (!vga_port.exists(e) || !vga_model.exists(e))
+        fail_test($sformatf("%s: no VGA code traced for edge %0d", what, e));
+      if (vga_port[e] !== vga_model[e]) begin
+        case_failed($sformatf(
+                    "%s: vga_code_o after edge %0d (w_e + %0d): expected %0d (model), got %0d",
+                    what,
+                    e,
+                    e - last_window,
+                    vga_model[e],
+                    vga_port[e]
+                    ));
+        return;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // One case
+  // ===========================================================================
+  // after and length place the wedge from word w_e + after, high counts the
+  // words with the read gate high from the resume word on and low the words
+  // with it low before the next rise. The codes are compared from the edge
+  // after the first start's preset load, because a code that a previous
+  // failed case left behind holds until then.
+  task run_case(int z, int timeout, int after, int length, int high, int low);
+    nrc_sector_plan first_plan;
+    nrc_sector_plan next;
+    bit             tone_nrz                                    [$];
+    int             delay = delay_of(z);
+    int             find_window = int'(zone_setup[z].win_count);
+    bit             found = timeout >= find_window;
+    longint         first;
+    longint         rise;
+    longint         find_end;
+    longint         last_window;
+    longint         wedge;
+    longint         resume;
+    longint         fall;
+    longint         next_rise;
+    longint         start;
+    longint         checked_to;
+    longint         model                                       [$];
+    bit             resumed;
+    bit             late;
+    bit             dropped;
+    real            spb;
+    real            tone_start;
+    int             tone_bits;
+    int             noted = failures.size();
+    int             windows;
+    string          search;
+    string          key;
+    string          what;
+
+    if (zone_setup[z].win32) fail_test($sformatf("zone %0d: the case needs 16-sample windows", z));
+    select_order_zone(z);
+    pre_timeout = timeout;
+    env.reg_write(nrc_off_pre_timeout(), timeout);
+    set_vga_quiet(z, FirstVga);
+    first = fresh_medium();
+    rise = first + lead_words;
+    find_end = rise + find_window * WindowWords;
+    last_window = rise + timeout * WindowWords;
+    wedge = last_window + after;
+    resume = wedge + length;
+    fall = resume + high;
+    next_rise = fall + low;
+    start = rule_start(find_end, last_window, wedge, resume, fall, next_rise, found, delay, resumed,
+                       late, dropped);
+    windows = resumed ? (high - 1) / WindowWords : 0;
+    search = found ? $sformatf("find in window %0d", find_window) : "timeout";
+    what = $sformatf(
+        "zone %0d, PRE_TIMEOUT %0d, %s, wedge w_e + %0d to + %0d, %0d high, %0d low, rise w_f + %0d",
+        z,
+        timeout,
+        search,
+        after,
+        after + length - 1,
+        high,
+        low,
+        next_rise - find_end
+    );
+
+    $display(
+        "late_resume_tone: %s: R %0d, w_f %0d, w_e %0d, resume %0d, start %0d%s%s, %0d resumed windows",
+        what, rise, find_end, last_window, resumed ? resume : -1, start,
+        late ? string'(", late wedge") : string'(""),
+        dropped ? string'(", find dropped") : string'(""), windows);
+
+    // tone from 0 to 8 bits before the rise, joined in phase to the
+    // preamble of the next sector
+    next = loop_plan(ExpectAny, random_offset(0.002), 0.0);
+    spb = next.samples_per_bit;
+    tone_start = 8.0 * rise - gate_placement() * spb;
+    tone_bits = 4 * int'($floor((8.0 * next_rise - tone_start) / (4.0 * spb)));
+    next.gate_offset = (8.0 * next_rise - tone_start) / spb - real'(tone_bits);
+    place_random(8.0 * first, tone_start, spb);
+    for (int j = 0; j < tone_bits; j++) tone_nrz.push_back(((j % 4) < 2) ? 1'b1 : 1'b0);
+    env.source.channel.samples_per_bit = spb;
+    env.source.channel.place(tone_nrz, tone_start);
+    place_split_sector(next, tone_start + tone_bits * spb, next_rise, WedgeWords);
+
+    first_plan = new_plan(ExpectAny);
+    first_plan.gate_rise = rise;
+    first_plan.gate_end = fall;
+
+    script_begin(first, next.gate_end - first);
+    script_read(rise, fall - 1, 1'b1);
+    script_servo(wedge, resume - 1);
+    script_read(next_rise, next.gate_end - 1, 1'b1);
+    script_servo(next.servo_rise, next.servo_fall - 1);
+    script_play();
+    plans.push_back(first_plan);
+    plans.push_back(next);
+
+    set_next_vga(z, rise, next_rise, what);
+
+    // starts, and the codes to 24 words after the second one
+    do begin
+      env.wait_words(1);
+      model_starts_between(rise, next.gate_end, model);
+    end while (model.size() < 2 && env.word < next.gate_end);
+    if (model.size() != 2)
+      fail_test($sformatf("%s: the model makes %0d starts, the case needs two", what, model.size()
+                ));
+    wait_for_word(start + 2 * SlotLag);
+    checked_to = env.word - 2;
+    check_codes(rise + 2, checked_to, last_window, what);
+    if (model[1] != start)
+      case_failed($sformatf(
+                  "%s: the model starts on word %0d, the rule gives %0d", what, model[1], start));
+    if (resumed) check_resumed_tones(resume, fall, start, dropped, what);
+
+    // packets, and the codes to the end of the sector
+    env.wait_packets(plans.size());
+    if (failures.size() == noted) check_codes(checked_to + 1, next.gate_end + 2, last_window, what);
+    if (keep_going) compare_collected(what);
+    else check_plans();
+    packets_checked = plans.size();
+
+    if (!found) key = "search timed out";
+    else if (!late) key = "wedge in the result slot";
+    else
+      key = $sformatf(
+          "late wedge, start w_f + %0d, %s",
+          start - find_end,
+          (windows > 0) ? string'("after a resumed window") : string'("no resumed window")
+      );
+    $display("late_resume_tone: %s: %s, packets %s and %s, %s", what, key, packet_text(
+             env.scoreboard.packets[$-1]), packet_text(env.scoreboard.packets[$]),
+             (failures.size() == noted) ? string'("as the model") : string'("differs"));
+    if (!tally_cases.exists(key)) begin
+      tally_cases[key]  = 0;
+      tally_failed[key] = 0;
+    end
+    tally_cases[key]++;
+    if (failures.size() != noted) begin
+      tally_failed[key]++;
+      failed_cases++;
+    end
+    cases++;
+    gain_model.delete();
+    clear_vga_trace();
+  endtask
+
+  // ===========================================================================
+  // Random cases
+  // ===========================================================================
+  // Zones of DELAY 7 to 12, PRE_TIMEOUT one below (one case in eight), at
+  // or one above the finding window, a wedge of 1 to 4 words from the word
+  // in the result slot of window PRE_TIMEOUT to w_e + 9, the read gate high
+  // for 0 to 5 words from the resume word and low for 1 to 3. Three cases
+  // in four are drawn again until the rise lands on w_f + 8, 9 or 10, and
+  // two in three of those keep the gate high for a whole resumed window.
+  task random_cases(int count);
+    int zones[$];
+    for (int z = 0; z < Zones; z++) if (delay_of(z) >= 7 && delay_of(z) <= 12) zones.push_back(z);
+    repeat (count) begin
+      int z;
+      int timeout;
+      int after;
+      int length;
+      int high;
+      int low;
+      bit aimed = $urandom_range(3) != 0;
+      bit window = $urandom_range(2) != 0;
+      for (int tries = 0; tries < 1000; tries++) begin
+        int find_window;
+        int pick = $urandom_range(7);
+        int offset = 8 + $urandom_range(2);
+        z = zones[$urandom_range(zones.size()-1)];
+        find_window = int'(zone_setup[z].win_count);
+        timeout = find_window + ((pick == 0) ? -1 : (pick <= 4) ? 0 : 1);
+        length = $urandom_range(LongestWedge, 1);
+        high = (aimed && window) ? $urandom_range(LongestHigh, 3) : $urandom_range(LongestHigh);
+        low = $urandom_range(LongestLow, 1);
+        if (!aimed) begin
+          after = $urandom_range(LastWedgeWord, SlotLag - delay_of(z));
+          break;
+        end
+        after = offset - WindowWords * (timeout - find_window) - length - high - low;
+        if (after >= SlotLag - delay_of(z) && after <= LastWedgeWord) break;
+      end
+      if (after < SlotLag - delay_of(z) || after > LastWedgeWord)
+        fail_test("no random case lands its rise on w_f + 8 to w_f + 10");
+      run_case(z, timeout, after, length, high, low);
+    end
+  endtask
+
+  // +resume_cases=N runs N random cases. Otherwise one case runs, by
+  // default the reported one: zone 12, a find in window 6 with PRE_TIMEOUT
+  // 7, a one-word wedge on w_e + 2, the read gate high for three words from
+  // the resume and low for one, so that the next start is on w_f + 9.
+  // +resume_zone, +resume_timeout, +resume_after, +resume_length,
+  // +resume_high and +resume_low change it.
+  virtual task body();
+    int count = 0;
+    int z = 12;
+    int timeout = 7;
+    int after = 2;
+    int length = 1;
+    int high = 3;
+    int low = 1;
+
+    if (!$test$plusargs("pclk_on_clk")) fail_test("late_resume_tone needs +pclk_on_clk");
+    setup_order();
+    env.reg_write(nrc_off_agc_gain(), AgcGain);
+    foreach (zone_setup[k]) begin
+      zone_setup[k].pre_thresh  = Threshold;
+      zone_setup[k].tone_target = Target;
+      env.reg_write(nrc_off_zone_thresh(k), Threshold);
+      env.reg_write(nrc_off_zone_target(k), Target);
+    end
+    fork
+      trace_gain();
+    join_none
+
+    if ($value$plusargs("resume_cases=%d", count)) begin
+      random_cases(count);
+    end else begin
+      void'($value$plusargs("resume_zone=%d", z));
+      void'($value$plusargs("resume_timeout=%d", timeout));
+      void'($value$plusargs("resume_after=%d", after));
+      void'($value$plusargs("resume_length=%d", length));
+      void'($value$plusargs("resume_high=%d", high));
+      void'($value$plusargs("resume_low=%d", low));
+      run_case(z, timeout, after, length, high, low);
+    end
+
+    foreach (tally_cases[key])
+      $display(
+          "late_resume_tone: %s: %0d cases, %0d differ", key, tally_cases[key], tally_failed[key]
+      );
+    report_cases("late_resume_tone");
+  endtask
+
+endclass
+
+// =============================================================================
 // Capture-to-loop delay of every zone with the reset zone table
 // =============================================================================
 // Each zone runs from a core reset with its ZONE_CFG, gains and step left at
@@ -958,6 +1332,7 @@ function automatic nrc_test_base create_order_test(string name);
   nrc_test_timeout_wedge       timeout_wedge;
   nrc_test_timeout_wedge_sweep timeout_wedge_sweep;
   nrc_test_timeout_wedge_probe timeout_wedge_probe;
+  nrc_test_late_resume_tone    late_resume_tone;
   nrc_test_loop_delay_zones    loop_delay_zones;
   case (name)
     "timeout_wedge": begin
@@ -971,6 +1346,10 @@ function automatic nrc_test_base create_order_test(string name);
     "timeout_wedge_probe": begin
       timeout_wedge_probe = new();
       return timeout_wedge_probe;
+    end
+    "late_resume_tone": begin
+      late_resume_tone = new();
+      return late_resume_tone;
     end
     "loop_delay_zones": begin
       loop_delay_zones = new();
