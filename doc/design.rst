@@ -344,6 +344,116 @@ windows carried the noise. The worst frequency error of a load at 20 dB is
 to hold lock there. With ``make accept-uc1`` the failed sectors fall from 8
 to 3 (seed 1) and from 6 to 1 (seed 2).
 
+Load refinement
+---------------
+
+The refinement runs on the fit's own pipeline. A find whose search has a
+REFINE count ``K`` other than zero arms it in the search part and in the
+fit. The search part keeps feeding the correlator in FrontRun up to window
+``K`` after the finding window, and never past window PRE_TIMEOUT, using the
+window number that the window tag carries. Each later window result of the
+same search that hits is passed to the fit as a refinement window, and any
+other window result disarms the refinement. A resumed search has ``K`` set
+to zero, because its load keeps ``B`` and ``F``.
+
+While the refinement is armed, the fit gives the CORDIC the origin
+``psi_0`` of the load's fit, so ``delta_i`` is ``d_m`` of the refined fit.
+The registers of the older-window sums then hold ``S1`` and ``U = sum(m·d_m)``
+with ``m`` counted from window 0 of the run. In the cycle after the find they
+are formed from the load's sums as ``U = (W - 2)·S1p - T + (W - 1)·d``, and
+each later window adds ``d`` and ``m·d`` in the cycle after its result. The
+weight and centre-distance registers take the values for ``V'`` windows and
+``n_R - n_c'``, so the last window needs only the load's stage-1 products,
+with ``S2' = 2·U - (V' + 2k - 1)·S1'`` folded into the weights. The cycles
+of the refinement, relative to ``c_r``, the cycle of the word ``w_r`` that
+holds the last sample of window ``W + K - 1``, are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Cycle
+     - Operation
+     - Multipliers
+   * - ``c_E + 10``
+     - ``sigma`` and ``mean`` of the load held, ``n_R - n_c`` formed
+     - None
+   * - ``c_E + 11``
+     - Load line ``psi_R - psi_0`` registered
+     - Own, 18 by 11 bits
+   * - ``c_r + 9``
+     - Slope and mean sums of the refined fit
+     - The load's five stage-1 products
+   * - ``c_r + 10``
+     - ``-dpsi`` from ``mean'``, the drift and the load line, clamped.
+       ``sigma'`` times the squared zone step in two parts
+     - The load's drift and squared-step products
+   * - ``c_r + 11``
+     - Kick, and ``dF'`` on the load's route to its frequency register
+     - Own, 27 by 14 bits, for the kick
+   * - ``c_r + 12``
+     - Kick in place of the proportional term, for the step of slot ``s_R``
+     - None
+   * - ``c_r + 13``
+     - ``F = dF'`` through the integrator load, LOAD_REFINED set
+     - None
+
+The load and its refinement never use the shared stages in the same cycle,
+because the first refinement window's result comes at least two cycles
+after the find. The load line needs its own multiplier, because the drift
+product serves the load's phase in ``c_E + 10``. The kick's multiplier sits
+in stage 3, where the shared squared-step products are already registered.
+
+The slot part keeps every word up to slot ``w_e + K·N/8 + 14`` in Load after
+a load that sets ``F = dF`` with ``K`` not zero, by a counter loaded at the
+load slot with ``K·N/8 + 2`` and a registered exit flag, so the loop state
+still comes from a flop. The kick is taken in the cycle of slot ``s_R - 1``
+from flops only (the refinement flag and epoch of the outcome, the epoch and
+pending flag of the load and the Load state), and the loop filter selects it
+for the proportional term. A gate event or a start on the word of slot
+``s_R - 1`` drops the kick late, as the integrator load is dropped, by
+selecting the flywheel term for the step. That equals the step without the
+kick when the proportional term of slot ``s_R`` is zero, which holds when
+the word nine slots earlier belongs to the attempt, that is for ``(W + K)·N/8
++ 4 >= D_u``. Only a WIN_COUNT of 2 with ``K`` of 1, 16-sample windows and a
+DELAY of 11 or 12 can miss it, and ``KickDropExact_A`` flags such a drop. In
+slot ``s_R`` the refinement is dropped by a gate event or start on its own
+word, and otherwise loads ``F = dF'``, which the slot part selects from a
+register of the fit one cycle after the kick.
+
+Unit runs at the WC corner give the setup slack of the refinement's paths
+listed in the following table. The worst register-to-register path of the
+``nrc_acq`` run, +86.9 ps, lies in the correlator's image removal, which the
+refinement does not change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - SYNTH_TOP
+     - Endpoints
+     - Setup slack (ps)
+   * - ``nrc_acq``
+     - Weights and centre distance, from registers
+     - +294.9, +241.4
+   * - ``nrc_acq``
+     - Slope sums, older-window sums (moment), ``-dpsi``
+     - +390.1, +483.4, +506.2
+   * - ``nrc_acq``
+     - Kick, CORDIC ``delta_o`` with the held origin
+     - +403.4, +911.1
+   * - ``nrc_timing_loop``
+     - Step register from ``kick_valid_i``, 1.45 ns after the input
+     - +10.8
+   * - ``nrc_timing_loop``
+     - Step register from ``kick_i`` and ``kick_drop_i``
+     - +123.9, +485.9
+
+The select ``kick_valid_i`` is decoded from flops of the slot part, so in the
+whole design it reaches the loop filter well before the 1.0 ns that the unit
+run assumes.
+
 Acquisition failures
 --------------------
 
