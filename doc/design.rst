@@ -418,13 +418,9 @@ from flops only (the refinement flag and epoch of the outcome, the epoch and
 pending flag of the load and the Load state), and the loop filter selects it
 for the proportional term. A gate event or a start on the word of slot
 ``s_R - 1`` drops the kick late, as the integrator load is dropped, by
-selecting the flywheel term for the step. That equals the step without the
-kick when the proportional term of slot ``s_R`` is zero, which holds when
-the word nine slots earlier belongs to the attempt, that is for ``(W + K)·N/8
-+ 4 >= D_u``. Only a WIN_COUNT of 2 with ``K`` of 1, 16-sample windows and a
-DELAY of 11 or 12 can miss it, and ``KickDropExact_A`` flags such a drop. In
-slot ``s_R`` the refinement is dropped by a gate event or start on its own
-word, and otherwise loads ``F = dF'``, which the slot part selects from a
+selecting a step sum formed beside the kicked one with the proportional
+term in its place. In slot ``s_R`` the refinement is dropped by a gate
+event or start on its own word, and otherwise loads ``F = dF'``, which the slot part selects from a
 register of the fit one cycle after the kick.
 
 Unit runs at the WC corner give the setup slack of the refinement's paths

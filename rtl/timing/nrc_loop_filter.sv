@@ -210,10 +210,12 @@ module nrc_loop_filter
 
   logic       [  FreqShift:0] low_sum;
   raw_step_t                  prop_term;
+  raw_step_t                  prop_plain;
   raw_step_t                  held_high;
   raw_step_t                  integ_high;
   raw_step_t                  load_high;
   step_term_t                 step_term_next;
+  step_term_t                 step_term_plain;
   step_term_t                 step_term_load;
   step_term_t                 flywheel_term_next;
   step_term_t                 flywheel_term_load;
@@ -224,7 +226,8 @@ module nrc_loop_filter
 
   assign low_sum    = {1'b0, freq_q[FreqShift-1:0]} + {1'b0, integ_q[FreqShift-1:0]};
   // The kick of a refinement takes the place of the proportional term
-  assign prop_term  = kick_valid_i ? raw_step_t'(kick_i) : raw_step_t'(prop_q);
+  assign prop_plain = raw_step_t'(prop_q);
+  assign prop_term  = kick_valid_i ? raw_step_t'(kick_i) : prop_plain;
   assign held_high  = raw_step_t'(freq_q >>> FreqShift);
   assign integ_high = raw_step_t'(integ_q >>> FreqShift);
   assign load_high  = raw_step_t'(freq_add_i >>> FreqShift);
@@ -232,12 +235,15 @@ module nrc_loop_filter
   always_comb begin
     if (freq_over) begin
       step_term_next     = step_term(prop_term, HighMax, '0, 1'b0);
+      step_term_plain    = step_term(prop_plain, HighMax, '0, 1'b0);
       flywheel_term_next = step_term(HighMax, '0, '0, 1'b0);
     end else if (freq_under) begin
       step_term_next     = step_term(prop_term, HighMin, '0, 1'b0);
+      step_term_plain    = step_term(prop_plain, HighMin, '0, 1'b0);
       flywheel_term_next = step_term(HighMin, '0, '0, 1'b0);
     end else begin
       step_term_next     = step_term(prop_term, held_high, integ_high, low_sum[FreqShift]);
+      step_term_plain    = step_term(prop_plain, held_high, integ_high, low_sum[FreqShift]);
       flywheel_term_next = step_term(held_high, integ_high, '0, low_sum[FreqShift]);
     end
   end
@@ -253,9 +259,9 @@ module nrc_loop_filter
       step_term_used     = step_term(prop_term, '0, '0, 1'b0);
       flywheel_term_used = step_term('0, '0, '0, 1'b0);
     end else begin
-      // A kick dropped late leaves the step without a proportional term,
-      // which is zero in the slot nine before a refinement
-      step_term_used     = kick_drop_i ? flywheel_term_next : step_term_next;
+      // A kick dropped late by the slot's own word leaves the step with its
+      // proportional term, formed beside the kicked one
+      step_term_used     = kick_drop_i ? step_term_plain : step_term_next;
       flywheel_term_used = flywheel_term_next;
     end
   end
@@ -343,11 +349,10 @@ module nrc_loop_filter
   `NRC_ASSERT(StepInRange_A, step_q >= StepMin && step_q <= StepMax)
   `NRC_ASSERT(FlywheelInRange_A, flywheel_q >= StepMin && flywheel_q <= StepMax)
   `NRC_ASSERT(FlywheelWithoutTerm_A, (prop_term == '0) |-> (flywheel_d == step_d))
-  `NRC_ASSERT(KickDropExact_A, !kick_drop_i || (prop_q == '0))
   `NRC_ASSERT(KickDropOnlyWithKick_A, !kick_drop_i || kick_valid_i)
   `NRC_ASSERT(KickApartFromLoad_A, !(kick_valid_i && (freq_clear_i || freq_add_valid_i)))
   `NRC_ASSERT(SplitStepMatchesSum_A, step_d == clamp_step(
-              base_only + (kick_drop_i ? '0 : prop_term) + freq_high))
+              base_only + (kick_drop_i ? prop_plain : prop_term) + freq_high))
   `NRC_ASSERT(SplitFlywheelMatchesSum_A, flywheel_d == clamp_step(base_only + freq_high))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
   `NRC_ASSUME(LoadOnQuietWord_M, !freq_add_valid_i || integ_q == '0)
