@@ -335,9 +335,9 @@ synth:
 # as one engine. make pnr-<unit> lays out one unit, make pnr-report reads
 # the routed units and fails on a miss or a missing report.
 PNR_WORK  ?= $(abspath $(BUILD))/pnr
-PNR_UNITS ?= det_engine det_dispatch det_merge det_postcoder timing_loop nco acq acq_front \
-             acq_slot equalizer framer skid servo interp compactor frontend delay_line regfile \
-             apb_bridge
+PNR_UNITS ?= det_engine det_dispatch det_merge det_postcoder timing_loop loop_filter nco acq \
+             acq_front acq_fit correlator acq_slot equalizer framer skid servo interp compactor \
+             frontend delay_line regfile apb_bridge
 
 pnr_det_engine  := rtl/common/common.f rtl/det/det.f
 pnr_timing_loop := rtl/common/common.f rtl/timing/timing.f rtl/eq/eq.f
@@ -358,6 +358,9 @@ pnr_delay_line    := $(pnr_frontend)
 pnr_apb_bridge    := $(pnr_regfile)
 pnr_acq_front     := $(pnr_acq)
 pnr_acq_slot      := $(pnr_acq)
+pnr_acq_fit       := $(pnr_acq)
+pnr_correlator    := $(pnr_acq)
+pnr_loop_filter   := $(pnr_timing_loop)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report
