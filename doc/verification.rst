@@ -503,6 +503,26 @@ zone 0. ``make accept-ber`` runs 2 million bits in zones 0, 7 and 15, and
 Every start loads the zone step, and the mark takes a tolerance of 3,
 because the nearest false start over the preamble is six bits away.
 
+``tb_top uc1_random +keep_going +float_check`` applies the same receiver to
+use case one. Every sector that fails by bit errors alone, with no slip, no
+framing fault and no bad packet, is recorded under ``+ber_dir``, and at the
+end of the test ``ber_float.py --sectors`` gives a ``FLOAT`` line for each
+with the data-bit positions of the errors of both receivers. The failed
+sectors still fail the test.
+
+In seeds 23 and 32 of ``make accept-uc1`` one zone-0 sector each fails this
+way, with two data errors two bits apart (bits 158 and 160 of sector 579,
+and 2255 and 2257 of sector 194). The floating-point receiver makes the same
+errors with either tap design, so they are noise errors of the channel at
+26 dB. ``ber_point +zone=0 +snr=26 +adapt_off +offset=0.004`` over 30.0
+million bits (seeds 11 to 16) gives 24 errors in 7 of 7329 sectors for the
+block, and 60 errors in 23 sectors (taps at 30 dB) or 78 in 28 (taps at
+26 dB) for the floating-point receiver. Note that the reference is no bound
+in zone 0 at 26 dB, because it makes more errors than the block there. At
+the rate of the block, one use-case-one run of 1,000 sectors (about 62 zone-0
+sectors of 2304 bits on average) is expected to hold 0.03 such sectors
+(0.01 to 0.07 at 95 % confidence from the 7 sectors).
+
 The figures of the last 2-million-bit run with the preset phase (seed 1,
 ``make accept-ber BER_ARGS=+preset``) are given in the following table. Note
 that the channel noise is white up to half the sample rate and the AFE has no

@@ -23,12 +23,15 @@ beside it in a SECTORS line with their written, delivered and wrong bits,
 and that line also counts every delivered bit of every sector, at its
 delivered position, for both receivers.
 
-With --breakdown the receiver is run again with one part of the fixed-point
-chain at a time: shorter interpolators, 6-bit samples, the coefficient table,
-the written taps with 7-bit equalized samples and the block detector. With
---widths the integer chain of the specification (6-bit samples, coefficient
-table, written taps, 7-bit equalized samples) is run at each interpolator
-output width.
+With --sectors the errors of both receivers in every sector go to a file, a
+line a sector with the data-bit positions of the errors, for uc1_random
++float_check. Sectors of different lengths are detected in groups of one
+length. With --breakdown the receiver is run again with one part of the
+fixed-point chain at a time: shorter interpolators, 6-bit samples, the
+coefficient table, the written taps with 7-bit equalized samples and the
+block detector. With --widths the integer chain of the specification (6-bit
+samples, coefficient table, written taps, 7-bit equalized samples) is run at
+each interpolator output width. Both need sectors of one length.
 """
 
 import argparse
@@ -211,6 +214,21 @@ def viterbi(observed, target, unit):
         decided[:, j] = state >> 2
         state = pred_state[state, choice[j, np.arange(rows), state]]
     return decided
+
+
+def detect(rows, target, unit):
+    """Viterbi decisions for rows of any lengths, each length in one batch."""
+    decided = [None] * len(rows)
+    for length in sorted({len(r) for r in rows}):
+        members = [i for i, r in enumerate(rows) if len(r) == length]
+        batch = viterbi(np.array([rows[i] for i in members]), target, unit)
+        for i, nrz in zip(members, batch):
+            decided[i] = nrz
+    return decided
+
+
+def positions_text(positions):
+    return " ".join(str(p) for p in positions) if len(positions) else "none"
 
 
 # =============================================================================
@@ -405,6 +423,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("record")
     parser.add_argument("--result", help="file for the BER line and the verdict")
+    parser.add_argument("--sectors", help="file for the errors of every sector with their positions")
     parser.add_argument("--breakdown", action="store_true",
                         help="also count the errors with parts of the fixed-point chain")
     parser.add_argument("--widths", action="store_true",
@@ -424,8 +443,8 @@ def main():
     mode = int(header["postcoder"])
 
     lengths = {len(s.nrz) for s in sectors}
-    if len(lengths) != 1:
-        sys.exit("ber_float: sectors of different lengths")
+    if len(lengths) != 1 and (args.breakdown or args.widths):
+        sys.exit("ber_float: --breakdown and --widths need sectors of one length")
 
     short = [s for s in sectors if len(s.fixed) < len(s.data)]
     shifted = [s for s in sectors if len(s.fixed) >= len(s.data) and misframed(s)]
@@ -444,6 +463,12 @@ def main():
         count = delivered(sector)
         return int(np.count_nonzero(bits_out[:count] != sector.data[:count]))
 
+    # data bits that are wrong or missing
+    def wrong_positions(sector, bits_out):
+        count = min(len(bits_out), len(sector.data))
+        missing = np.arange(count, len(sector.data))
+        return np.concatenate([np.flatnonzero(bits_out[:count] != sector.data[:count]), missing])
+
     fixed_errors = sum(wrong(s, s.fixed) for s in whole)
     bits = sum(len(s.data) for s in whole)
     all_fixed = sum(wrong(s, s.fixed) for s in sectors)
@@ -451,6 +476,7 @@ def main():
 
     # each design equalizes every sector, then detects them together
     results = []
+    float_positions = {}
     for label, noise_snr in (("design SNR", design_snr), ("record SNR", snr)):
         designs = {}
         rows = []
@@ -463,11 +489,14 @@ def main():
             aligned = np.zeros(len(z))
             aligned[: len(z) - delay] = z[delay:]
             rows.append(aligned)
-        decided = viterbi(np.array(rows), target, unit)
+        decided = detect(rows, target, unit)
         errors = every = 0
+        float_positions[label] = []
         for sector, nrz_float in zip(sectors, decided):
             first = sector.data_first
-            count = wrong(sector, postcode(nrz_float, mode)[first:first + len(sector.data)])
+            bits_float = postcode(nrz_float, mode)[first:first + len(sector.data)]
+            count = wrong(sector, bits_float)
+            float_positions[label].append(wrong_positions(sector, bits_float))
             every += count
             if any(sector is w for w in whole):
                 errors += count
@@ -480,6 +509,17 @@ def main():
         breakdown(whole, header, best_taps, best_delay)
     if args.widths and whole:
         width_breakdown(whole, header)
+
+    if args.sectors:
+        with open(args.sectors, "w") as handle:
+            for number, sector in enumerate(sectors):
+                fixed_at = wrong_positions(sector, sector.fixed)
+                record_at = float_positions["record SNR"][number]
+                design_at = float_positions["design SNR"][number]
+                handle.write(f"sector {sector.index} fixed {len(fixed_at)} float {len(record_at)}"
+                             f" design {len(design_at)} | fixed {len(fixed_at)} at {positions_text(fixed_at)},"
+                             f" float {len(record_at)} at {positions_text(record_at)} (taps at {snr:g} dB),"
+                             f" {len(design_at)} at {positions_text(design_at)} (taps at {design_snr:g} dB)\n")
 
     written = sum(len(s.data) for s in sectors)
     short_written = sum(len(s.data) for s in short)

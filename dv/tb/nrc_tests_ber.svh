@@ -513,21 +513,6 @@ class nrc_test_ber_point extends nrc_adapt_test;
     end
   endfunction
 
-  function void write_sector(int file, int index, nrc_sector_plan plan, nrc_packet packet);
-    real recorded[$] = env.source.afe.recorded;
-    $fwrite(file, "sector %0d spb %.12f start %.6f data_first %0d\n", index, plan.samples_per_bit,
-            plan.start_time, plan.writer.data_start);
-    $fwrite(file, "nrz ");
-    foreach (plan.writer.nrz[i]) $fwrite(file, "%0d", plan.writer.nrz[i]);
-    $fwrite(file, "\ndata ");
-    foreach (plan.data[i]) $fwrite(file, "%0d", plan.data[i]);
-    $fwrite(file, "\nfixed ");
-    foreach (packet.data[i]) $fwrite(file, "%0d", packet.data[i]);
-    $fwrite(file, "\nsamples %0d", env.source.afe.record_first);
-    foreach (recorded[i]) $fwrite(file, " %.5f", recorded[i]);
-    $fwrite(file, "\n");
-  endfunction
-
   // Runs the floating-point receiver on the record. Its ratio leaves out the
   // sectors that failed acquisition or framing, which are reported beside it.
   // Both sides count every delivered data bit of every sector and the
@@ -672,15 +657,7 @@ class nrc_test_ber_point extends nrc_adapt_test;
     record = $sformatf("%s/ber_z%0d_s%0d%s.txt", directory, point_zone, seed, suffix);
     file   = $fopen(record, "w");
     if (file == 0) fail_test($sformatf("cannot write %s", record));
-    $fwrite(file, "channel target %0d,%0d,%0d,%0d unit %0d density %.4f amplitude %.4f",
-            eq_case.target[0], eq_case.target[1], eq_case.target[2], eq_case.target[3],
-            eq_case.unit, eq_case.density, eq_case.amplitude);
-    $fwrite(file, " snr %.4f design_snr %.4f phase %.4f postcoder %0d zone %0d delay %0d taps ",
-            env.source.channel.snr_db, eq_case.snr, eq_case.phase, postcoder, point_zone,
-            eq_case.delay);
-    $fwrite(file, "%0d", eq_case.taps[0]);
-    for (int i = 1; i < Taps; i++) $fwrite(file, ",%0d", eq_case.taps[i]);
-    $fwrite(file, "\n");
+    write_channel_line(file, point_zone);
 
     sectors = (total_bits + int'(sector_bits) - 1) / int'(sector_bits);
     for (int s = 0; s < sectors; s++) begin

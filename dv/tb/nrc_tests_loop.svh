@@ -396,6 +396,9 @@ class nrc_loop_test extends nrc_test_base;
     end
   endfunction
 
+  // verdict of the last attempt explained
+  string attempt_verdict;
+
   // One line per failed attempt: the load, the worst phase error after it,
   // any slip, the mark and the errors, with the phase at the first error.
   // With the PR4 taps at 26 dB a static phase error of 0.05 bit already
@@ -430,6 +433,7 @@ class nrc_loop_test extends nrc_test_base;
       if (bad_bit && first_wrong < 0) first_wrong = k;
       wrong += bad_bit;
     end
+    attempt_verdict = "";
     if (!failed && !packet.bad && packet.data.size() == plan.data.size() && wrong == 0) return 1'b0;
 
     line = $sformatf(
@@ -440,7 +444,8 @@ class nrc_loop_test extends nrc_test_base;
     );
     loads_of(plan, found);
     if (found.size() != 1) begin
-      $display("%s: %0d loads", line, found.size());
+      attempt_verdict = $sformatf("%0d loads", found.size());
+      $display("%s: %s", line, attempt_verdict);
       return 1'b1;
     end
 
@@ -481,9 +486,41 @@ class nrc_loop_test extends nrc_test_base;
     else if (slipped) verdict = "phase slip";
     else if (magnitude(at_error) > 0.08) verdict = "phase excursion";
     else verdict = "noise error at a small phase error";
+    attempt_verdict = verdict;
     $display("%s: %s", line, verdict);
     if ($test$plusargs("trace_phase")) trace_words(plan, found[0], first_written, errors);
     return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Records for dv/scripts/ber_float.py
+  // ===========================================================================
+  function void write_channel_line(int file, int record_zone);
+    $fwrite(file, "channel target %0d,%0d,%0d,%0d unit %0d density %.4f amplitude %.4f",
+            eq_case.target[0], eq_case.target[1], eq_case.target[2], eq_case.target[3],
+            eq_case.unit, eq_case.density, eq_case.amplitude);
+    $fwrite(file, " snr %.4f design_snr %.4f phase %.4f postcoder %0d zone %0d delay %0d taps ",
+            env.source.channel.snr_db, eq_case.snr, eq_case.phase, postcoder, record_zone,
+            eq_case.delay);
+    $fwrite(file, "%0d", eq_case.taps[0]);
+    for (int i = 1; i < Taps; i++) $fwrite(file, ",%0d", eq_case.taps[i]);
+    $fwrite(file, "\n");
+  endfunction
+
+  // The unquantized AFE samples recorded over the sector go with it.
+  function void write_sector(int file, int index, nrc_sector_plan plan, nrc_packet packet);
+    real recorded[$] = env.source.afe.recorded;
+    $fwrite(file, "sector %0d spb %.12f start %.6f data_first %0d zone %0d\n", index,
+            plan.samples_per_bit, plan.start_time, plan.writer.data_start, plan.zone);
+    $fwrite(file, "nrz ");
+    foreach (plan.writer.nrz[i]) $fwrite(file, "%0d", plan.writer.nrz[i]);
+    $fwrite(file, "\ndata ");
+    foreach (plan.data[i]) $fwrite(file, "%0d", plan.data[i]);
+    $fwrite(file, "\nfixed ");
+    foreach (packet.data[i]) $fwrite(file, "%0d", packet.data[i]);
+    $fwrite(file, "\nsamples %0d", env.source.afe.record_first);
+    foreach (recorded[i]) $fwrite(file, " %.5f", recorded[i]);
+    $fwrite(file, "\n");
   endfunction
 
   // ===========================================================================
@@ -618,6 +655,84 @@ class nrc_test_uc1_random extends nrc_loop_test;
   string gains_name = "reset";
   real use_snr = 26.0;
 
+  // sectors recorded for the floating-point receiver
+  int    checked_index[$];
+  int    checked_zone[$];
+  int    checked_errors[$];
+  string checked_verdict[$];
+
+  static function bit noise_verdict(string verdict);
+    return verdict == "noise error at a small phase error" || verdict == "phase excursion";
+  endfunction
+
+  // Runs ber_float.py on the recorded sectors and prints its errors beside
+  // the fixed-point ones, a line a sector. Leaves the verdict of the test
+  // to the sectors themselves.
+  task float_report(string record);
+    string sectors_file = {record, ".sectors"};
+    string line;
+    int    file;
+    int    status;
+    int    found = 0;
+    int    float_erred = 0;
+
+    if (checked_index.size() == 0) begin
+      $display("FLOAT no sector failed by bit errors alone, nothing to check");
+      return;
+    end
+    void'($system({"rm -f ", sectors_file}));
+    status = $system(
+        $sformatf(
+            "python3 dv/scripts/ber_float.py %s --result %s.result --sectors %s > %s.log 2>&1",
+            record,
+            record,
+            sectors_file,
+            record
+        )
+    );
+    file = $fopen(sectors_file, "r");
+    if (file == 0)
+      fail_test($sformatf(
+                "ber_float.py gave no sector list (status %0d, see %s.log)", status, record));
+    forever begin
+      int index;
+      int fixed_errors;
+      int float_errors;
+      int design_errors;
+      int at = 0;
+      if ($fgets(line, file) == 0) break;
+      if ($sscanf(
+              line,
+              "sector %d fixed %d float %d design %d",
+              index,
+              fixed_errors,
+              float_errors,
+              design_errors
+          ) != 4)
+        fail_test({"ber_float.py sector line unreadable: ", line});
+      if (found >= checked_index.size() || index != checked_index[found])
+        fail_test($sformatf("ber_float.py reports sector %0d out of order", index));
+      if (fixed_errors != checked_errors[found])
+        fail_test($sformatf(
+                  "sector %0d: ber_float.py counts %0d fixed-point errors, the testbench %0d",
+                  index,
+                  fixed_errors,
+                  checked_errors[found]
+                  ));
+      while (at < line.len() && line[at] != "|") at++;
+      $display("FLOAT sector %0d, zone %0d, %s: %s", index, checked_zone[found],
+               checked_verdict[found], line.substr(at + 2, line.len() - 2));
+      float_erred += float_errors > 0;
+      found++;
+    end
+    $fclose(file);
+    if (found != checked_index.size())
+      fail_test($sformatf(
+                "ber_float.py reports %0d of %0d recorded sectors", found, checked_index.size()));
+    $display("FLOAT %0d sectors checked, the floating-point receiver errs in %0d of them", found,
+             float_erred);
+  endtask
+
   virtual task body();
     int        sectors = 32;
     int        order          [$];
@@ -635,6 +750,10 @@ class nrc_test_uc1_random extends nrc_loop_test;
     real       fixed_gate;
     bit        offset_given;
     bit        gate_given;
+    bit        float_check;
+    string     directory = "build/ber";
+    string     record;
+    int        record_file;
 
     // one zone, offset (%) and gate (bits) for every sector, for a case
     // found by a random run
@@ -647,6 +766,7 @@ class nrc_test_uc1_random extends nrc_loop_test;
     void'($value$plusargs("trace_sector=%d", trace));
     void'($value$plusargs("tail_snr=%f", tail_snr));
     tolerate_errors = $test$plusargs("keep_going");
+    float_check = $test$plusargs("float_check");
     snr_db = use_snr;
     setup_loops(case_name, gains_name);
     env.scoreboard.check_latency = 1'b1;
@@ -654,6 +774,15 @@ class nrc_test_uc1_random extends nrc_loop_test;
     order.shuffle();
     while (order.size() < sectors) order.push_back(nrc_random::range(0, Zones - 1));
     if (fixed_zone >= 0) foreach (order[i]) order[i] = fixed_zone;
+
+    if (float_check) begin
+      void'($value$plusargs("ber_dir=%s", directory));
+      void'($system($sformatf("mkdir -p %s", directory)));
+      record = $sformatf("%s/uc1_s%0d.txt", directory, seed);
+      record_file = $fopen(record, "w");
+      if (record_file == 0) fail_test($sformatf("cannot write %s", record));
+      write_channel_line(record_file, -1);
+    end
 
     // A zone keeps its frequency offset while it is read, as a spindle would.
     for (int i = 0; i < sectors; i++) begin
@@ -678,8 +807,23 @@ class nrc_test_uc1_random extends nrc_loop_test;
       what = $sformatf("sector %0d, zone %0d, %.3f %%", i, zone, 100.0 * offset);
       what = {what, $sformatf(", gate %.2f bits, %0d bits", plan.gate_offset, sector_bits)};
       if (i == trace) env.model.word_log.delete();
+      env.source.afe.recorded.delete();
+      env.source.afe.record_on = float_check;
       run_sector(plan, what, load, i == trace);
+      env.source.afe.record_on = 1'b0;
       packet = env.scoreboard.packets[$];
+
+      // keep the samples of a sector failed by bit errors alone
+      if (float_check && noise_verdict(attempt_verdict)) begin
+        int wrong = 0;
+        foreach (plan.data[k]) wrong += k >= packet.data.size() || packet.data[k] != plan.data[k];
+        write_sector(record_file, i, plan, packet);
+        checked_index.push_back(i);
+        checked_zone.push_back(zone);
+        checked_errors.push_back(wrong);
+        checked_verdict.push_back(attempt_verdict);
+      end
+      env.source.afe.recorded.delete();
       if (i == trace) trace_tail(plan, packet, 12);
       foreach (plan.data[k]) begin
         bit wrong = k >= packet.data.size() || packet.data[k] != plan.data[k];
@@ -701,6 +845,10 @@ class nrc_test_uc1_random extends nrc_loop_test;
     $display("UC1 sectors %0d failed %0d snr %.1f data_bits %0d bit_errors %0d", sectors,
              sectors_failed, snr_db, bits, bit_errors);
     report_latency();
+    if (float_check) begin
+      $fclose(record_file);
+      float_report(record);
+    end
     if (sectors_failed > 0)
       fail_test($sformatf("%0d of %0d sectors failed", sectors_failed, sectors));
   endtask
