@@ -438,9 +438,359 @@ class nrc_test_refine_edges extends nrc_order_test;
 
 endclass
 
+// =============================================================================
+// Dropped refinement beside a late proportional term
+// =============================================================================
+// With WIN_COUNT 2, 16-sample windows and REFINE 1, slot s_R - 9 is slot
+// w + 10 for a start on word w. At DELAY 12 it holds word w - 2, the last
+// high word of the sector before, which is still in Track, so its
+// proportional term reaches the step of slot s_R. Every case reads such a
+// sector up to a one-word gate low on word w - 1, starts on word w, and has
+// one more one-word gate low around w_R with the gate high again on the next
+// word. NCO_STEP is read so that it returns the step of a chosen slot, and
+// the beats, vga_code_o and the drained registers are held against the
+// model as in refine_edges.
+class nrc_test_refine_corner extends nrc_test_refine_edges;
+
+  localparam int TrackBits = 64;
+  localparam int LagLimit = 40;
+  localparam int CalibrationReads = 24;
+
+  // A read that starts within a few words of the end of the access before
+  // it samples later than a lone read does. Every timed read here follows
+  // at least ReadGap idle words, so that one lag holds for all of them.
+  localparam int ReadGap = 6;
+
+  // words from the start of an NCO_STEP read to the slot whose step it returns
+  int read_lag = -1;
+
+  // cases whose slot s_R takes a nonzero proportional term in the model
+  int prop_cases;
+
+  function longint logged_step(longint slot, output bit found);
+    found = 1'b0;
+    for (int i = env.model.word_log.size() - 1; i >= 0; i--) begin
+      if (env.model.word_log[i].slot == slot) begin
+        found = 1'b1;
+        return env.model.word_log[i].step;
+      end
+    end
+    return 0;
+  endfunction
+
+  function nrc_word_obs_t logged_word(longint slot, output bit found);
+    nrc_word_obs_t none;
+    found = 1'b0;
+    for (int i = env.model.word_log.size() - 1; i >= 0; i--) begin
+      if (env.model.word_log[i].slot == slot) begin
+        found = 1'b1;
+        return env.model.word_log[i];
+      end
+    end
+    return none;
+  endfunction
+
+  // The read starts on the falling edge after word issue, as every read of
+  // the calibration does.
+  task read_step_at(longint issue, output logic [31:0] value);
+    bit err;
+    wait_for_word(issue);
+    if (env.word != issue)
+      fail_test($sformatf("NCO_STEP read planned on word %0d, reached at %0d", issue, env.word));
+    env.apb.read(12'(nrc_off_nco_step()), value, err);
+    if (err) fail_test("read of NCO_STEP returned PSLVERR");
+  endtask
+
+  // ===========================================================================
+  // Read latency
+  // ===========================================================================
+  // The specification leaves the latency of a register read free. A long
+  // sector is read with NCO_STEP sampled from spread start words in Track,
+  // where the step moves from slot to slot, and exactly one lag must match
+  // every read against the model's step of slot start + lag.
+  task calibrate_read_lag(int z);
+    nrc_sector_plan plan;
+    longint         issued  [$];
+    int unsigned    values  [$];
+    int unsigned    distinct[int unsigned];
+    int             lags    [$];
+    longint         rise;
+    longint         issue;
+    string          what;
+
+    rise = fresh_medium() + lead_words;
+    what = $sformatf("zone %0d, read latency", z);
+    plan = loop_plan(ExpectAny, random_offset(0.004), 1.0 + 4.0 * nrc_random::uniform());
+    plan.writer = new_writer(6 * sector_bits);
+    schedule(plan);
+    issue = rise + 16 +
+        longint'($ceil(real'(acq_bits + 2 * TrackBits) * plan.samples_per_bit / 8.0));
+    for (int i = 0; i < CalibrationReads; i++) begin
+      logic [31:0] value;
+      read_step_at(issue, value);
+      issued.push_back(issue);
+      values.push_back(value);
+      distinct[value] = 1'b1;
+      issue = env.word + ReadGap + i % 4;
+    end
+    if (issue + LagLimit >= plan.gate_end)
+      fail_test($sformatf(
+                "%s: reads run to word %0d, the gate falls at %0d", what, issue, plan.gate_end));
+    wait_for_word(issue + LagLimit + 1);
+    for (int lag = 0; lag <= LagLimit; lag++) begin
+      bit matched = 1'b1;
+      foreach (issued[i]) begin
+        bit found;
+        if (logged_step(issued[i] + lag, found) != values[i] || !found) matched = 1'b0;
+      end
+      if (matched) lags.push_back(lag);
+    end
+    if (distinct.num() < 4 || lags.size() != 1)
+      fail_test($sformatf(
+                "%s: %0d distinct values in %0d reads, %0d lags match",
+                what,
+                distinct.num(),
+                values.size(),
+                lags.size()
+                ));
+    read_lag = lags[0];
+    $display(
+        "refine_corner %s: an NCO_STEP read started after word t returns the step of slot t + %0d (%0d reads, %0d values)",
+        what, read_lag, values.size(), distinct.num());
+    finish_refine_case(rise - 4, plan.gate_end, what);
+  endtask
+
+  // ===========================================================================
+  // One case
+  // ===========================================================================
+  // The gate is low on word w_R + low_offset and high again on the next one,
+  // and NCO_STEP is read for slot s_R + read_offset.
+  task corner_case(int z, int low_offset, int read_offset);
+    nrc_sector_plan            previous;
+    nrc_sector_plan            cut;
+    nrc_sector_plan            plan;
+    nrc_sector_writer          writer;
+    nrc_refine_geometry        shape;
+    nrc_word_obs_t             late;
+    nrc_word_obs_t             landing;
+    bit                        nrz                 [$];
+    logic               [31:0] value;
+    longint                    first;
+    longint                    previous_rise;
+    longint                    rise;
+    longint                    low;
+    longint                    read_slot;
+    longint                    prop;
+    longint                    prop_used;
+    longint                    kick = 0;
+    real                       spb;
+    real                       finish;
+    int                        kept;
+    bit                        found;
+    bit                        found_late;
+    bit                        refined = 1'b0;
+    string                     what;
+    string                     line;
+    int                        delay = delay_of(z);
+
+    first = fresh_medium();
+    previous_rise = first + lead_words;
+    case_offset = random_offset(0.004);
+    spb = samples_per_bit / (1.0 + case_offset);
+    rise = previous_rise + int'(zone_setup[z].win_count) * 2 + RefineDelay +
+        longint'($ceil(real'(acq_bits + TrackBits) * spb / 8.0));
+    shape = new(zone_setup[z], delay, rise);
+    low = shape.anchor("w_R", low_offset);
+    read_slot = shape.refine_slot + read_offset;
+    what = $sformatf(
+        "zone %0d, DELAY %0d, REFINE %0d, gate low on w_R %s%0d, step of s_R %s%0d",
+        z,
+        delay,
+        zone_setup[z].refine,
+        (low_offset < 0) ? "" : "+",
+        low_offset,
+        (read_offset < 0) ? "" : "+",
+        read_offset
+    );
+
+    // sector before, cut where the next preamble begins
+    previous = loop_plan(ExpectAny, case_offset, 1.0 + 4.0 * nrc_random::uniform());
+    plan = loop_plan(ExpectAny, case_offset, 1.0 + 4.0 * nrc_random::uniform());
+    previous.writer = new_writer(sector_bits);
+    previous.data = previous.writer.data;
+    previous.gate_rise = previous_rise;
+    previous.gate_end = rise - 1;
+    previous.start_time = 8.0 * previous_rise - previous.gate_offset * spb;
+    plan.start_time = 8.0 * rise - plan.gate_offset * spb;
+    kept = int'($floor((plan.start_time - previous.start_time) / spb)) - 1;
+    if (kept >= previous.writer.nrz.size())
+      fail_test($sformatf("%s: the sector before ends ahead of word %0d", what, rise));
+    for (int i = 0; i < kept; i++) nrz.push_back(previous.writer.nrz[i]);
+    env.source.channel.amplitude = eq_case.amplitude;
+    place_bits(previous, nrz, previous.start_time);
+
+    // sector whose preamble runs on past the restart
+    writer = preamble_writer(int'(8.0 * real'(low + 1 - rise) / spb));
+    plan.writer = writer;
+    plan.data = writer.data;
+    plan.gate_rise = low + 1;
+    place_bits(plan, writer.nrz, plan.start_time);
+    finish = plan.start_time + (writer.nrz.size() + 2) * spb;
+    plan.gate_end = longint'($ceil(finish / 8.0)) + 1;
+    medium_free = longint'($ceil((finish + 12.0 * env.source.channel.pw50()) / 8.0)) + 2;
+    cut = loop_plan(ExpectAny, case_offset, plan.gate_offset);
+    cut.gate_rise = rise;
+    cut.gate_end = low;
+
+    script_begin(first, plan.gate_end - first);
+    script_read(previous_rise, plan.gate_end - 1, 1'b1);
+    script_read(rise - 1, rise - 1, 1'b0);
+    script_read(low, low, 1'b0);
+    script_play();
+    plans.push_back(previous);
+    plans.push_back(cut);
+    plans.push_back(plan);
+
+    // The load slot s_L = w_e + 12 runs at S, without the proportional term
+    // of slot s_L - 9, and slot s_L + 1 adds that of slot s_L - 8. Both can
+    // come from the sector before.
+    wait_for_word(read_slot - read_lag);
+    begin
+      longint load_slot = shape.find_word + FoundDelay;
+      string  props = "";
+      for (longint t = load_slot - LoopDelay; t <= load_slot + 1 - LoopDelay; t++) begin
+        nrc_word_obs_t held;
+        bit            seen;
+        held = logged_word(t, seen);
+        props = {
+          props,
+          $sformatf(
+              " %0d",
+              (seen && held.active) ? nrc_model::loop_prop(
+                  held.phase_sum, trk_gain_word(z)
+              ) : 0
+          )
+        };
+      end
+      $display("refine_corner %s: s_L %0d: prop of slots s_L - 9 and s_L - 8%s", what, load_slot,
+               props);
+    end
+    read_step_at(read_slot - read_lag, value);
+    wait_for_word(read_slot + 1);
+    landing = logged_word(read_slot, found);
+    late = logged_word(shape.refine_slot - LoopDelay, found_late);
+    if (!found || !found_late)
+      fail_test($sformatf(
+                "%s: slot %0d is not in the model log",
+                what,
+                found ? shape.refine_slot - LoopDelay : read_slot
+                ));
+    prop = late.active ? nrc_model::loop_prop(late.phase_sum, trk_gain_word(z)) : 0;
+    if (late.active && late.state != StateTrack)
+      case_failed($sformatf(
+                  "%s: slot s_R - 9 holds a word in state %0d, not Track", what, late.state));
+    foreach (env.model.loads[i]) begin
+      nrc_load_t load = env.model.loads[i];
+      if (load.refined && load.refine_slot == shape.refine_slot) begin
+        refined = 1'b1;
+        kick = load.refine_kick;
+      end
+    end
+    prop_used = 0;
+    begin
+      nrc_word_obs_t at_refine;
+      bit            seen;
+      at_refine = logged_word(shape.refine_slot, seen);
+      if (seen && at_refine.read_gate && !at_refine.servo_gate) prop_used = prop;
+    end
+    if (prop_used != 0 && read_offset == 0) prop_cases++;
+    line = $sformatf(
+        "s_R %0d: prop of slot s_R - 9 %0d, applied %0d, refined %0d, kick %0d",
+        shape.refine_slot,
+        prop,
+        prop_used,
+        refined,
+        kick
+    );
+    line = {line, $sformatf(", NCO_STEP 0x%06x, model 0x%06x", value, landing.step)};
+    $display("refine_corner %s: %s", what, line);
+    if (value !== 32'(landing.step))
+      case_failed($sformatf(
+                  "%s: NCO_STEP for slot %0d is 0x%06x, the model gives 0x%06x",
+                  what,
+                  read_slot,
+                  value,
+                  landing.step
+                  ));
+    finish_refine_case(previous_rise - 4, plan.gate_end, what);
+  endtask
+
+  task set_corner_zone(int z, int delay, int refine);
+    env.wait_quiet();
+    zone_setup[z].win32 = 1'b0;
+    zone_setup[z].win_count = 2;
+    zone_setup[z].delay = delay;
+    zone_setup[z].refine = refine;
+    env.reg_write(nrc_off_zone_cfg(z), zone_cfg_word(z));
+  endtask
+
+  // Gate low on every word from w_R - 3 to w_R + 1. +corner_delay,
+  // +corner_refine, +corner_low and +corner_read run a part of the sweeps
+  // alone.
+  task sweep(int z, int delay, int refine, int read_offsets[]);
+    int only_delay = -1;
+    int only_refine = -1;
+    int only_low = -4;
+    int only_read = -4;
+    void'($value$plusargs("corner_delay=%d", only_delay));
+    void'($value$plusargs("corner_refine=%d", only_refine));
+    void'($value$plusargs("corner_low=%d", only_low));
+    void'($value$plusargs("corner_read=%d", only_read));
+    if ((only_delay >= 0 && delay != only_delay) || (only_refine >= 0 && refine != only_refine))
+      return;
+    set_corner_zone(z, delay, refine);
+    for (int low_offset = -3; low_offset <= 1; low_offset++) begin
+      if (only_low > -4 && low_offset != only_low) continue;
+      foreach (read_offsets[i]) begin
+        if (only_read > -4 && read_offsets[i] != only_read) continue;
+        corner_case(z, low_offset, read_offsets[i]);
+      end
+    end
+  endtask
+
+  // +corner_zone=z picks the zone, 7 by default.
+  virtual task body();
+    int z = 7;
+    setup_order();
+    if (!$test$plusargs("pclk_on_clk")) fail_test("refine_corner needs +pclk_on_clk");
+    sector_bits = 600;
+    split_bits  = 0;
+    program_sync();
+    set_timeout(Timeout);
+    void'($value$plusargs("corner_zone=%d", z));
+    select_order_zone(z);
+    set_corner_zone(z, 12, 1);
+    calibrate_read_lag(z);
+
+    sweep(z, 12, 1, '{-1, 0, 1});
+    if (prop_cases == 0 && cases > 1)
+      fail_test("no case at DELAY 12 and REFINE 1 has a nonzero proportional term in slot s_R");
+    sweep(z, 11, 1, '{0});
+    sweep(z, 0, 1, '{0});
+    sweep(z, 5, 1, '{0});
+    sweep(z, 10, 1, '{0});
+    for (int refine = 2; refine <= 4; refine++) sweep(z, 12, refine, '{0});
+    $display("refine_corner: %0d refined loads, %0d cases with a proportional term in slot s_R",
+             refined_cases, prop_cases);
+    report_cases("refine_corner");
+  endtask
+
+endclass
+
 function automatic nrc_test_base create_refine_test(string name);
-  nrc_test_refine_load  refine_load;
-  nrc_test_refine_edges refine_edges;
+  nrc_test_refine_load   refine_load;
+  nrc_test_refine_edges  refine_edges;
+  nrc_test_refine_corner refine_corner;
   case (name)
     "refine_load": begin
       refine_load = new();
@@ -449,6 +799,10 @@ function automatic nrc_test_base create_refine_test(string name);
     "refine_edges": begin
       refine_edges = new();
       return refine_edges;
+    end
+    "refine_corner": begin
+      refine_corner = new();
+      return refine_corner;
     end
     default: return null;
   endcase
