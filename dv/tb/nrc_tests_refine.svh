@@ -573,7 +573,7 @@ class nrc_test_refine_corner extends nrc_test_refine_edges;
     nrc_refine_geometry        shape;
     nrc_word_obs_t             late;
     nrc_word_obs_t             landing;
-    bit                        nrz                 [$];
+    bit                        nrz                          [$];
     logic               [31:0] value;
     longint                    first;
     longint                    previous_rise;
@@ -592,6 +592,8 @@ class nrc_test_refine_corner extends nrc_test_refine_edges;
     string                     what;
     string                     line;
     int                        delay = delay_of(z);
+    int                        noted = failures.size();
+    int                        failed_before = failed_cases;
 
     first = fresh_medium();
     previous_rise = first + lead_words;
@@ -703,7 +705,7 @@ class nrc_test_refine_corner extends nrc_test_refine_edges;
       at_refine = logged_word(shape.refine_slot, seen);
       if (seen && at_refine.read_gate && !at_refine.servo_gate) prop_used = prop;
     end
-    if (prop_used != 0 && read_offset == 0) prop_cases++;
+    if (prop_used != 0) prop_cases++;
     line = $sformatf(
         "s_R %0d: prop of slot s_R - 9 %0d, applied %0d, refined %0d, kick %0d",
         shape.refine_slot,
@@ -723,6 +725,7 @@ class nrc_test_refine_corner extends nrc_test_refine_edges;
                   landing.step
                   ));
     finish_refine_case(previous_rise - 4, plan.gate_end, what);
+    if (failures.size() != noted && failed_cases == failed_before) failed_cases++;
   endtask
 
   task set_corner_zone(int z, int delay, int refine);
