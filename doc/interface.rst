@@ -901,8 +901,10 @@ to ``W + K - 1``:
 first sample of window ``k`` plus ``N·V'/2``, and ``n_R = 8·w_R``. ``psi_R``
 is the load's own line at ``n_R``, which the NCO has followed since the load
 because no word between them is active. The step of slot ``s_R`` is
-``clamp(B + (F >>> 8) + kick)``, with ``F`` before the refinement, and ``F =
-dF'`` applies from slot ``s_R + 1`` onward. The kick moves every later bit by
+``clamp(B + (F >>> 8) + kick)``, with ``F`` before the refinement. The kick
+takes the place of the proportional term ``prop_{s_R - 9}``, which is not
+added even when the word nine slots earlier was active. ``F = dF'`` applies
+from slot ``s_R + 1`` onward. The kick moves every later bit by
 about ``4·dpsi/2^16`` of a bit, spread over the bits of slot ``s_R``, so no
 bit is dropped or repeated. STATUS.LOAD_REFINED tells whether the last load
 was refined.

@@ -305,6 +305,7 @@ class nrc_model;
   bit                      last_load_refined;
   nrc_slot_event           refine_load;
   longint                  refine_kick_now;
+  bit                      refine_now;
   int unsigned             last_load_phase;
   int unsigned             last_load_magnitude;
   nrc_load_t               loads               [   $];
@@ -504,6 +505,7 @@ class nrc_model;
     last_load_refined = 0;
     refine_load = null;
     refine_kick_now = 0;
+    refine_now = 0;
     refine_wanted = 0;
     refine_broken = 0;
     last_load_phase = 0;
@@ -1364,7 +1366,8 @@ class nrc_model;
       phase = loads[$].phase;
     end else if (!preset_mode()) begin
       longint value = longint'(base) + (freq >>> 8) + refine_kick_now;
-      if (read_gate && !servo_gate) value += word_prop[slot_of(t-LoopDelay)];
+      // the kick takes the place of the proportional term
+      if (read_gate && !servo_gate && !refine_now) value += word_prop[slot_of(t-LoopDelay)];
       step_word = clamp_step(value);
     end
     slot_start_phase = phase;
@@ -1441,6 +1444,7 @@ class nrc_model;
 
     // A refinement holds only while its own load still runs the attempt.
     refine_kick_now = 0;
+    refine_now = 0;
     foreach (due[i]) begin
       nrc_slot_event e = due[i];
       if (e.kind != SlotRefine || e.attempt != current || acq_state != StateLoad) continue;
@@ -1454,6 +1458,7 @@ class nrc_model;
   function void do_refine(nrc_slot_event e, longint t);
     longint step_now = longint'(base) + (freq >>> 8) + e.refine_kick;
     refine_kick_now = e.refine_kick;
+    refine_now = 1;
     freq_set_pending = 1;
     freq_next = nrc_sat(e.freq_refined, 32);
     last_load_refined = 1;

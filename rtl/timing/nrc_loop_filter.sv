@@ -355,7 +355,6 @@ module nrc_loop_filter
               base_only + (kick_drop_i ? prop_plain : prop_term) + freq_high))
   `NRC_ASSERT(SplitFlywheelMatchesSum_A, flywheel_d == clamp_step(base_only + freq_high))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
-  `NRC_ASSUME(LoadOnQuietWord_M, !freq_add_valid_i || integ_q == '0)
   `NRC_ASSUME(LoadWithClear_M, !freq_add_valid_i || freq_clear_i)
 
 endmodule
