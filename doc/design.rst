@@ -938,9 +938,9 @@ Loop gains
 
 Each zone has its own acquisition and tracking gains, because the
 phase-detector gain per word and the loop delay in bits both grow with the
-number of bits per word. The reset values of ZONE_ACQz and ZONE_TRKz and the
-table below are produced by one command, which takes about two minutes on
-three cores:
+number of bits per word. The tracking sets and the acquisition integral
+gains of the reset values were produced by one command, which takes about
+two minutes on three cores, with the detector gains of the table below:
 
 .. code-block:: text
 
@@ -950,11 +950,69 @@ The script models the loop of the specification per word, with its nine slots
 of delay. It measures the Mueller-Muller detector gain, the noise of the word
 sums and the S-curve through the bit-exact interpolator and equalizer, with
 the EPR4 and the PR4 taps of ``dv/tests/cases`` at PW50/T 2.0, at 20, 26 and
-30 dB. Its other input is the worst frequency error that the load left in 256
-``acq_stats`` attempts at 20 dB, which was 0.204, 0.254, 0.279 and 0.146 % in
-zones 0, 7, 11 and 15 and is interpolated between them. ``--loads`` takes
-these figures from new ``acq_stats +acq_detail`` logs instead, and
-``--gains-out`` writes the gains in the format of ``+loop_gains``.
+30 dB. Its other input is the worst frequency error that the load, or its
+refinement where one was made, left in 256 ``acq_stats`` attempts at 20 dB,
+0.160, 0.143, 0.137 and 0.160 % in zones 0, 7, 11 and 15, interpolated
+between them. The sets were designed for the errors before the refinement
+(0.204, 0.254, 0.279 and 0.146 %), and no zone's pull-in at 20 dB reaches
+either figure, so the design takes the widest pull-in and gives the same
+sets with both. ``--loads`` takes these figures from new ``acq_stats
++acq_detail`` logs instead, and ``--gains-out`` writes the gains in the
+format of ``+loop_gains``. Since the table below was measured, the script
+has taken the interpolator and equalizer rounding from ``eq_taps.py``, and
+it now measures other detector gains (zone 0, EPR4, 20 dB: 35.7 against
+22.3), so it gives other sets today.
+
+The acquisition set keeps the proportional gain of the tracking set, and
+the script applies that rule. After a refined load the frequency error left
+at 26 dB is at most 0.09 % (1,000 attempts in each of zones 0, 7 and 15),
+inside the pull-in of either proportional gain. The wider proportional term
+of the designed acquisition set passes the detector noise of every word into
+the step. In ``uc1_random`` seed 10, sector 166 (zone 0) the refined load
+left +0.002 % and -0.015 bit, and the phase then wandered to +0.09 and
+-0.12 bit in Acquire with the step moving by up to 0.5 % from one word to
+the next, which gave four bit errors. The integral gain carries most of the
+pull-in at 20 dB and is kept. The sets compared over ``uc1_random`` seeds 1
+to 32 (1,000 sectors each, 26 dB) and ``acq_stats`` seed 1 (1,000 attempts
+at 20 dB in zones 0, 7 and 15) are listed in the following table. Every
+failure of the noise column is a two-bit error at a phase error below
+0.03 bit, and in seeds 23 and 32 the floating-point receiver makes the same
+errors (``+float_check``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 24
+
+   * - Acquisition and tracking sets
+     - Phase excursions
+     - Slips
+     - Noise errors
+     - Failed at 20 dB (zones 0, 7, 15)
+   * - Designed acquisition set, reset tracking set
+     - 2
+     - 0
+     - 2
+     - 112, 39, 23
+   * - Tracking set in both
+     - 0
+     - 0
+     - 2
+     - 121, 50, 41
+   * - Tracking proportional and acquisition integral gain (reset values)
+     - 0
+     - 0
+     - 2
+     - 119, 40, 30
+   * - Sets the script gives today
+     - 0
+     - 1
+     - 3
+     - 108, 37, 26
+   * - Sets the script gives today, with the rule
+     - 0
+     - 0
+     - 3
+     - 117, 38, 32
 
 Design rules
 ------------

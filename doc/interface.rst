@@ -1660,7 +1660,8 @@ to zero.
 The per-zone reset values are given in the following table. The loop gains
 are those derived for the nine-slot loop, with their phase margins held for
 the detector gains of both the PR4 and the EPR4 target at PW50/T 2.0 from
-20 to 30 dB, the window counts and delays keep the load ahead of the sync
+20 to 30 dB, the acquisition set keeps the proportional gain of the tracking
+set, the window counts and delays keep the load ahead of the sync
 mark within the 64-word latency bound, and the refinement windows end a
 word before the end of the preamble when the read gate rises 8 bits into
 it.
@@ -1679,97 +1680,97 @@ it.
      - 10
      - 5
      - 4
-     - 0x1E8C1FE3
+     - 0x1E8C00E3
      - 0x008C00E3
    * - 1
      - 8
      - 2
      - 4
-     - 0x1EC61FC4
+     - 0x1EC600C4
      - 0x00C600C4
    * - 2
      - 8
      - 4
      - 4
-     - 0x1EC91FB0
+     - 0x1EC900B0
      - 0x00C900B0
    * - 3
      - 8
      - 5
      - 4
-     - 0x1EC01F95
+     - 0x1EC00095
      - 0x00C00095
    * - 4
      - 8
      - 6
      - 3
-     - 0x1EBA00FF
+     - 0x1EBA01FF
      - 0x00BA01FF
    * - 5
      - 7
      - 7
      - 3
-     - 0x1EA400E1
+     - 0x1EA40096
      - 0x1F920096
    * - 6
      - 7
      - 7
      - 3
-     - 0x1E9C00BD
+     - 0x1E9C01FC
      - 0x1F8A01FC
    * - 7
      - 7
      - 8
      - 2
-     - 0x1E8C00AA
+     - 0x1E8C01E3
      - 0x00FA01E3
    * - 8
      - 7
      - 9
      - 2
-     - 0x1E8C0097
+     - 0x1E8C01CA
      - 0x00FB01CA
    * - 9
      - 7
      - 9
      - 2
-     - 0x1FCB01F6
+     - 0x1FCB01C5
      - 0x1F8201C5
    * - 10
      - 6
      - 10
      - 2
-     - 0x1FDE01EF
+     - 0x1FDE01A0
      - 0x00C701A0
    * - 11
      - 6
      - 10
      - 2
-     - 0x1FC901D7
+     - 0x1FC9018F
      - 0x00B2018F
    * - 12
      - 6
      - 11
      - 2
-     - 0x1FA301AF
+     - 0x1FA3018C
      - 0x00D1018C
    * - 13
      - 6
      - 11
      - 1
-     - 0x1FA201AE
+     - 0x1FA202E8
      - 0x009002E8
    * - 14
      - 6
      - 12
      - 1
-     - 0x1F8A0195
+     - 0x1F8A02EF
      - 0x00B202EF
    * - 15
      - 6
      - 12
      - 1
-     - 0x1F990192
+     - 0x1F9902C3
      - 0x008902C3
 
 With these delays the NCO first reflects the phase error of a word 9 +

@@ -738,22 +738,22 @@ module tb_model;
       int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
       int refine_reset[16] = '{4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1};
       logic [31:0] acq_reset[16] = '{
-          32'h1E8C_1FE3,
-          32'h1EC6_1FC4,
-          32'h1EC9_1FB0,
-          32'h1EC0_1F95,
-          32'h1EBA_00FF,
-          32'h1EA4_00E1,
-          32'h1E9C_00BD,
-          32'h1E8C_00AA,
-          32'h1E8C_0097,
-          32'h1FCB_01F6,
-          32'h1FDE_01EF,
-          32'h1FC9_01D7,
-          32'h1FA3_01AF,
-          32'h1FA2_01AE,
-          32'h1F8A_0195,
-          32'h1F99_0192
+          32'h1E8C_00E3,
+          32'h1EC6_00C4,
+          32'h1EC9_00B0,
+          32'h1EC0_0095,
+          32'h1EBA_01FF,
+          32'h1EA4_0096,
+          32'h1E9C_01FC,
+          32'h1E8C_01E3,
+          32'h1E8C_01CA,
+          32'h1FCB_01C5,
+          32'h1FDE_01A0,
+          32'h1FC9_018F,
+          32'h1FA3_018C,
+          32'h1FA2_02E8,
+          32'h1F8A_02EF,
+          32'h1F99_02C3
       };
       logic [31:0] trk_reset[16] = '{
           32'h008C_00E3,

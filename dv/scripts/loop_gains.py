@@ -30,10 +30,11 @@ EXPONENT_MAX = 15
 EXPONENT_MIN = -16
 EXPONENT_BITS = 5
 
-# Worst frequency error (%) that the load left in 256 attempts at 20 dB,
-# from acq_stats +acq_zone=z +acq_count=256 +acq_detail, linear in the zone
-# between the measured zones
-LOAD_ERROR_20DB = {0: 0.204, 7: 0.254, 11: 0.279, 15: 0.146}
+# Worst frequency error (%) that the load, or its refinement where one was
+# made, left in 256 attempts at 20 dB, from acq_stats +acq_zone=z
+# +acq_count=1 +low_count=256 +acq_detail, linear in the zone between the
+# measured zones
+LOAD_ERROR_20DB = {0: 0.160, 7: 0.143, 11: 0.137, 15: 0.160}
 
 # WIN_COUNT, DELAY and REFINE reset values, written with the gains for
 # +loop_gains
@@ -384,20 +385,38 @@ def jitter(zone, codes, detectors):
 # Load errors
 # =============================================================================
 def read_loads(paths, snr):
-    """Worst |frequency error| (%) of the loads per zone in acq_stats logs run
-    with +acq_detail"""
+    """Worst |frequency error| (%) per zone that the loop is left with in
+    acq_stats logs run with +acq_detail, and the worst |phase error| (bit)
+    beside it. A refined load leaves the loop its ACQ_REFINE errors, which
+    follow its ACQ line, and any other load its ACQ errors."""
     worst = {}
+    phases = {}
+
+    def keep(zone, frequency, phase):
+        worst[zone] = max(worst.get(zone, 0.0), abs(frequency))
+        phases[zone] = max(phases.get(zone, 0.0), abs(phase))
+
     for path in paths:
+        pending = None
         with open(path) as handle:
             for line in handle:
                 fields = line.split()
+                if len(fields) >= 20 and fields[0] == "ACQ_REFINE" and pending:
+                    if int(fields[2]) == pending[0] and abs(float(fields[4]) - snr) <= 0.05:
+                        keep(pending[0], float(fields[16]), float(fields[11]))
+                        pending = None
+                    continue
                 if len(fields) < 16 or fields[0] != "ACQ" or fields[1] != "zone":
                     continue
+                if pending:
+                    keep(*pending)
+                    pending = None
                 if abs(float(fields[4]) - snr) > 0.05:
                     continue
-                zone = int(fields[2])
-                worst[zone] = max(worst.get(zone, 0.0), abs(float(fields[13])))
-    return worst
+                pending = (int(fields[2]), float(fields[13]), float(fields[11]))
+        if pending:
+            keep(*pending)
+    return worst, phases
 
 
 def required_error(zone, measured):
@@ -452,6 +471,13 @@ def design_zone(zone, args, cases, measured):
     required = required_error(zone, measured)
     acq_codes, k1, reach, acq_margin = design_acquisition(zone, low, span, required, args)
     trk_codes, trk_margin = design_tracking(zone, low, mid, span, k1, args)
+
+    # Acquisition keeps the tracking proportional gain, because a wider
+    # proportional term passes the detector noise of every word into the step
+    # and lets the phase wander in Acquire at 26 dB. The integral gain holds
+    # most of the pull-in at 20 dB.
+    acq_codes = (trk_codes[0], acq_codes[1])
+    acq_margin = worst_margin(zone, acq_codes, span)
     switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
     weakest = min(low, key=lambda d: abs(d.kd))
     return {
@@ -506,10 +532,14 @@ def main():
 
     measured = dict(LOAD_ERROR_20DB)
     if args.loads:
-        measured = read_loads(args.loads, args.snr_low)
+        measured, phases = read_loads(args.loads, args.snr_low)
         if not measured:
             print(f"no loads at {args.snr_low:.1f} dB in {' '.join(args.loads)}")
             return 1
+        if not args.rst:
+            for zone in sorted(measured):
+                print(f"loads zone {zone:2d}: worst {measured[zone]:.4f} %,"
+                      f" worst phase {phases[zone]:.3f} bit")
 
     cases = [("EPR4", read_case(args.case)), ("PR4", read_case(args.other_case))]
     with multiprocessing.Pool(args.jobs) as pool:

@@ -263,22 +263,22 @@ class nrc_test_base;
 
   static function logic [31:0] reset_acq_gains(int z);
     logic [31:0] gains[Zones] = '{
-        32'h1E8C1FE3,
-        32'h1EC61FC4,
-        32'h1EC91FB0,
-        32'h1EC01F95,
-        32'h1EBA00FF,
-        32'h1EA400E1,
-        32'h1E9C00BD,
-        32'h1E8C00AA,
-        32'h1E8C0097,
-        32'h1FCB01F6,
-        32'h1FDE01EF,
-        32'h1FC901D7,
-        32'h1FA301AF,
-        32'h1FA201AE,
-        32'h1F8A0195,
-        32'h1F990192
+        32'h1E8C00E3,
+        32'h1EC600C4,
+        32'h1EC900B0,
+        32'h1EC00095,
+        32'h1EBA01FF,
+        32'h1EA40096,
+        32'h1E9C01FC,
+        32'h1E8C01E3,
+        32'h1E8C01CA,
+        32'h1FCB01C5,
+        32'h1FDE01A0,
+        32'h1FC9018F,
+        32'h1FA3018C,
+        32'h1FA202E8,
+        32'h1F8A02EF,
+        32'h1F9902C3
     };
     return gains[z];
   endfunction

@@ -201,15 +201,13 @@ module nrc_regfile
       3'd2, 3'd1, 3'd1, 3'd1
   };
 
-  localparam loop_gain_t ZoneAcqGainReset [Zones] = '{
-      '{'{8'd227, -5'sd1}, '{8'd140, -5'sd2}}, '{'{8'd196, -5'sd1}, '{8'd198, -5'sd2}},
-      '{'{8'd176, -5'sd1}, '{8'd201, -5'sd2}}, '{'{8'd149, -5'sd1}, '{8'd192, -5'sd2}},
-      '{'{8'd255, 5'sd0}, '{8'd186, -5'sd2}}, '{'{8'd225, 5'sd0}, '{8'd164, -5'sd2}},
-      '{'{8'd189, 5'sd0}, '{8'd156, -5'sd2}}, '{'{8'd170, 5'sd0}, '{8'd140, -5'sd2}},
-      '{'{8'd151, 5'sd0}, '{8'd140, -5'sd2}}, '{'{8'd246, 5'sd1}, '{8'd203, -5'sd1}},
-      '{'{8'd239, 5'sd1}, '{8'd222, -5'sd1}}, '{'{8'd215, 5'sd1}, '{8'd201, -5'sd1}},
-      '{'{8'd175, 5'sd1}, '{8'd163, -5'sd1}}, '{'{8'd174, 5'sd1}, '{8'd162, -5'sd1}},
-      '{'{8'd149, 5'sd1}, '{8'd138, -5'sd1}}, '{'{8'd146, 5'sd1}, '{8'd153, -5'sd1}}
+  // The acquisition set takes the tracking proportional gain, since a wider
+  // proportional term only adds word-to-word phase noise after a refined load
+  localparam gain_t ZoneAcqIntegReset [Zones] = '{
+      '{8'd140, -5'sd2}, '{8'd198, -5'sd2}, '{8'd201, -5'sd2}, '{8'd192, -5'sd2},
+      '{8'd186, -5'sd2}, '{8'd164, -5'sd2}, '{8'd156, -5'sd2}, '{8'd140, -5'sd2},
+      '{8'd140, -5'sd2}, '{8'd203, -5'sd1}, '{8'd222, -5'sd1}, '{8'd201, -5'sd1},
+      '{8'd163, -5'sd1}, '{8'd162, -5'sd1}, '{8'd138, -5'sd1}, '{8'd153, -5'sd1}
   };
 
   localparam loop_gain_t ZoneTrkGainReset [Zones] = '{
@@ -235,7 +233,7 @@ module nrc_regfile
     entry.delay     = ZoneDelayReset[zone];
     entry.refine    = ZoneRefineReset[zone];
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
-    entry.acq_gain  = ZoneAcqGainReset[zone];
+    entry.acq_gain  = '{prop: ZoneTrkGainReset[zone].prop, integ: ZoneAcqIntegReset[zone]};
     entry.trk_gain  = ZoneTrkGainReset[zone];
     return entry;
   endfunction
