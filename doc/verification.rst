@@ -159,8 +159,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        the preamble, pinned by ``+uc1_zone``, ``+uc1_offset`` and
        ``+uc1_gate``), ``tb_top uc1_random`` 23 and 48 (32 sectors in zone
        0, 0.2135 % slow, gate 5.5 bits ahead) and 15 and 61 (zone 5, 0.3865
-       % slow, gate 6.5 bits ahead), which fail by slips after the load and
-       are known issues
+       % slow, gate 6.5 bits ahead), whose loads slipped before the load
+       refinement
    * - Use case one with the PR4 target and taps at 30 dB, with the zone
        table at its reset values
      - ``tb_top uc1_pr4`` (32 sectors over every zone)
@@ -260,6 +260,24 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        rule of the resumed search
      - ``tb_top late_resume_tone`` (``+pclk_on_clk``, ``+resume_cases=N``
        with ``+keep_going`` for the random cases)
+   * - Load refinement in zones 0, 1, 2, 7 and 15 at offsets within 0.4 %
+       and gates within 8 bits of the preamble: every beat, ``vga_code_o``
+       on every edge, STATUS.LOAD_REFINED, NCO_STEP and FREQ_INT against the
+       model, with the load and refinement errors printed
+     - ``tb_top refine_load``
+   * - Refinement dropped or made around its windows and slot: gate falls
+       with restarts, wedges, PRE_TIMEOUT values, REFINE 0 to 7, held loads,
+       a held load rejected at FREQ_TOL 0, a resume
+     - ``tb_top refine_edges``
+   * - Step of the refinement slot with the proportional term of the slot
+       nine earlier not zero (WIN_COUNT 2, REFINE 1, DELAY 12, a start one
+       word after a sector read in Track), and a one-word gate low on each
+       word from ``s_R - 3`` to ``s_R + 1`` with a restart after it, at
+       DELAY 0, 5, 10, 11 and 12 and REFINE 1 to 4; NCO_STEP read on slot
+       ``s_R`` against the model
+     - ``tb_top refine_corner``
+   * - Refined frequency and phase error beside those of the load, per zone
+     - ``tb_top acq_stats`` (``ACQ_REFINED`` lines)
    * - Preset-mode split sector suspended inside its first part, resumed,
        and ended by a second wedge, with the assertions on
      - ``tb_top split_resume_twice``
