@@ -74,6 +74,7 @@ module nrc_delay_line
   // so every word that is repeated or skipped lies outside a sector.
   logic   [RunWidth-1:0] low_run_q;
   delay_t                zone_delay_q;
+  delay_t                zone_delay_next;
   delay_t                delay_q;
   delay_t                delay_now;
   delay_t                dc_delay_1_q;
@@ -81,9 +82,10 @@ module nrc_delay_line
   logic                  quiet;
   logic                  change;
 
-  assign quiet     = (low_run_q == RunWidth'(Entries));
-  assign change    = start_i && quiet && (zone_delay_q != delay_q);
-  assign delay_now = change ? zone_delay_q : delay_q;
+  assign zone_delay_next = (delay_i > delay_t'(DelayMax)) ? delay_t'(DelayMax) : delay_i;
+  assign quiet           = (low_run_q == RunWidth'(Entries));
+  assign change          = start_i && quiet && (zone_delay_q != delay_q);
+  assign delay_now       = change ? zone_delay_q : delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +100,7 @@ module nrc_delay_line
       end else if (!quiet) begin
         low_run_q <= low_run_q + 1'b1;
       end
-      zone_delay_q <= (delay_i > delay_t'(DelayMax)) ? delay_t'(DelayMax) : delay_i;
+      zone_delay_q <= zone_delay_next;
       delay_q      <= delay_now;
       dc_delay_1_q <= delay_now;
       dc_delay_2_q <= dc_delay_1_q;
@@ -108,14 +110,51 @@ module nrc_delay_line
   // ===========================================================================
   // Slot outputs
   // ===========================================================================
-  // Both candidate words come from registers, so the start only drives the
-  // final select.
+  // The word at delay d of the next cycle is the one at d - 1 now, so both
+  // candidate words are picked a cycle ahead and registered. Only a delay
+  // of zero passes the captured word through, which keeps the line's select
+  // off the path from the slot word to the NCO. The start drives the final
+  // select alone.
+  entry_t held_next;
+  entry_t zone_next;
+  entry_t kept_d;
+  entry_t moved_d;
+  entry_t kept_q;
+  entry_t moved_q;
+  logic   kept_live_q;
+  logic   moved_live_q;
   entry_t kept;
   entry_t moved;
   entry_t slot;
 
-  assign kept  = entry_at(delay_q, live, entry_q);
-  assign moved = entry_at(zone_delay_q, live, entry_q);
+  function automatic entry_t entry_next(delay_t delay, entry_t now, entry_t past[Entries]);
+    if (delay <= delay_t'(1)) begin
+      return now;
+    end
+    return past[delay-delay_t'(2)];
+  endfunction
+
+  assign held_next = entry_next(delay_q, live, entry_q);
+  assign zone_next = entry_next(zone_delay_q, live, entry_q);
+  assign kept_d    = change ? zone_next : held_next;
+  assign moved_d   = entry_next(zone_delay_next, live, entry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q       <= '0;
+      moved_q      <= '0;
+      kept_live_q  <= 1'b1;
+      moved_live_q <= 1'b1;
+    end else begin
+      kept_q       <= kept_d;
+      moved_q      <= moved_d;
+      kept_live_q  <= (delay_now == '0);
+      moved_live_q <= (zone_delay_next == '0);
+    end
+  end
+
+  assign kept  = kept_live_q ? live : kept_q;
+  assign moved = moved_live_q ? live : moved_q;
   assign slot  = change ? moved : kept;
 
   assign word_o  = slot.word;
@@ -141,6 +180,8 @@ module nrc_delay_line
   `NRC_ASSERT(ZoneDelayInRange_A, zone_delay_q <= delay_t'(DelayMax))
   `NRC_ASSERT(ChangeOnlyWhenLineQuiet_A, !change || line_quiet)
   `NRC_ASSERT(ChangeOnlyAtStart_A, (delay_now != delay_q) |-> start_i)
+  `NRC_ASSERT(KeptAtDelay_A, kept == entry_at(delay_q, live, entry_q))
+  `NRC_ASSERT(MovedAtZoneDelay_A, moved == entry_at(zone_delay_q, live, entry_q))
   `NRC_COVER(DelayGrows_C, change && (zone_delay_q > delay_q))
   `NRC_COVER(DelayShrinks_C, change && (zone_delay_q < delay_q))
 
