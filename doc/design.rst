@@ -1389,21 +1389,18 @@ gain sets, while the rms frequency error of the zone-0 loads at 20 dB is
 
 The failing cases of the closed-loop tests at 20 dB have these causes:
 
-* ``track_jitter 1``, zone 0: the load of the first sector left +0.136 % and
-  0.064 bit (four times the pull-in), and the phase slips at data bit 410
-  before the mark. The second sector (load -0.027 %) finds its mark but
-  slips at data bit 2521 in Track, where the weak and noisy zone-0 detector
-  lets the phase wander to half a bit. In zones 7 and 15 no bit slips, and
-  the rms jitter is 2.9 and 5.2 % of a bit.
-* ``ber_point 2`` (zone 0, no frequency offset, adaptation on): five of eight
-  sectors lose lock. Three loads left 0.113 to 0.144 % and one -0.077 %,
-  beyond the pull-in. The fifth (sector 3) left -0.027 %, yet in Track the
-  phase sits 0.1 to 0.2 bit late and walks to half a bit over 2,000 bits,
-  because the detector's restoring force at that offset is weaker than its
-  noise. The adaptation is not the cause: with ``+adapt_off`` the same test
-  gives 15.0 times the floating-point BER and 0.28 bit rms, and zone 7 over
-  32 sectors (seed 3) gives 48.9 times and 0.155 bit without adaptation
-  against 23.7 times and 0.113 bit with it.
+* ``track_jitter 1``, zone 0: the sector at -0.365 % loads -0.029 % and
+  -0.031 bit and finds its mark, but slips at data bit 1253 in Track, where
+  the weak and noisy zone-0 detector lets the phase wander to half a bit, and
+  ends READ_EARLY. The sector at -0.068 % (load -0.118 %, -0.086 bit) is
+  delivered with 68 bit errors at a small phase error. The rms jitter is
+  0.441 bit. In zones 7 and 15 no bit slips, and the rms jitter is 2.5 and
+  2.7 % of a bit.
+* ``ber_point 2`` (zone 0, no frequency offset, adaptation on): no sector is
+  lost, but three of the eight carry 1,549 to 1,829 bit errors each against
+  50 to 110 in the others, and the Track jitter is 0.171 bit rms, so the
+  phase walks through the bit cells in those three. The ratio to the
+  floating-point receiver is 6.4.
 * ``regs_irq 2``: its first sector runs in zone 0 at 30 dB with the PR4 taps
   and the testbench's own zone table (WIN_COUNT 6, DELAY 1, KP and KI 255
   with exponent 0), not the reset values. The gate rose 5.6 bits ahead of
@@ -1417,133 +1414,45 @@ The failing cases of the closed-loop tests at 20 dB have these causes:
 Limits at 26 dB
 ---------------
 
-Over seeds 1 to 16 of ``make accept-uc1`` (16,000 random sectors at 26 dB
-with the reset table and the 2T pad) 7 sectors fail. Their causes are given
-in the following table.
+Over seeds 1 to 32 of ``make accept-uc1`` (32,000 random sectors at 26 dB
+with the reset table and the 2T pad) seeds 1 to 16 pass, and seeds 23 and
+32 fail one zone-0 sector each. Each failed sector is a
+two-bit error at a phase error below 0.03 bit, with no slip and the mark
+found, and the floating-point receiver of use case two, run on the same
+samples (``uc1_random +keep_going +float_check``), makes the same errors at
+the same bits. In 30 million zone-0 bits of ``ber_point +zone=0 +snr=26``
+the block made 24 bit errors in 7 sectors and the floating-point receiver
+60 to 78, so such a sector is expected in about one 1,000-sector run in 30.
+These errors are the channel's at 26 dB, not a timing failure.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 60 10 30
-
-   * - Cause
-     - Sectors
-     - Loads (% and bit)
-   * - Slip in Acquire. The phase passes the peak of the S-curve within the
-       first words of Acquire and walks to half a bit before the switch
-     - 1
-     - 0.118, 0.08
-   * - Slip in Track or at the switch. Acquire holds the phase 0.2 to 0.25
-       bit from the sampling point, or holds a residual error with its
-       proportional term, and the tracking set lets it go
-     - 2
-     - 0.150 and 0.187, 0.11
-   * - Four to twelve bit errors in Acquire at a phase excursion of 0.14 to
-       0.25 bit, no slip
-     - 4
-     - 0.004 to 0.139, 0.02 to 0.09
+Without the load refinement, 7 of the 16,000 sectors of seeds 1 to 16
+failed. Their loads lay in the tail of the frequency spread (0.12 to 0.19 %
+with 0.08 to 0.11 bit), the phase passed the peak of the Mueller-Muller
+S-curve during the nine-slot loop delay, and at 26 dB the S-curve has little
+slope beyond about 0.2 bit, so neither gain set returned it. The refinement
+lowers the rms frequency error of 1,000 zone-0 loads at 26 dB from 0.035 to
+0.022 % and the worst from 0.136 to 0.075 %, and the phase error at the
+refinement slot from 0.037 to 0.024 bit rms (``acq_stats``, ``ACQ_REFINED``
+line). The phase excursions in Acquire that remained after it came from the
+proportional term of the acquisition set (section `Loop gains`_).
 
 A pad of coded zeros after the 1⊕D² precoder is silence to the EPR4 target,
 so an error that flips both interleaves from the last data bits onward
 changes the target output only over the boundary. It is a short error event
-of reduced distance at the end of the data, which the 2T pad removes. With
-the noise raised to 18 dB over the last 64 data bits and the pad
-(``uc1_random +seed=3 +sectors=1000 +keep_going +tail_snr=18``), a pad of
-coded zeros (``+zero_pad``) gives 115 errors in the last two data bits of
-2,000 against 1,293 of 62,000 in the 62 bits before, and the 2T pad gives 37
-of 2,000 against 1,158 of 62,000. With the pad of coded zeros the same 16
-seeds failed 12 sectors, one of them with two errors in its last four data
-bits at a phase error of 0.03 bit. The pad changes the noise draws of every
-later sector, so the other failures are a new sample of the same causes.
-The example sectors, the handoff and the gain sets below were measured
-with the pad of coded zeros.
-
-The S-curve of the Mueller-Muller detector has little slope beyond about
-0.2 bit at 26 dB. A load that leaves 0.145 % and -0.098 bit in zone 0
-(sector 727 of seed 8) reaches -0.17 bit before the loop answers, nine slots
-after the load word, and Acquire then holds it at -0.2 to -0.25 bit. In
-Track with the frequency set right, the mean word sum at -0.26 bit is about 4,
-against 139 on the linear slope, so nothing pulls the phase back and it
-walks to a slip. A load of that size is therefore lost whatever the loop
-does after the switch, and the spread of the load is the lever.
-
-A frequency handoff at the switch was evaluated, in which the first Track
-word adds to ``F`` the mean proportional term of the last 2^k Acquire words
-in ``F`` units. The mean carries the phase change over those words divided
-by their bits, and in Acquire at 26 dB the phase wanders by 0.1 bit within
-32 words. With 32 words (128 bits in zone 0) that error reached 0.095 % and
-the failures rose from 12 to 45. With 64 words, which span all of Acquire in
-zone 0 and are zero-filled where Acquire is shorter, 13 sectors failed.
-A handoff early in Acquire would average fewer bits and be noisier still.
-The block therefore switches the gain sets without a handoff.
-
-Gain sets of other damping from ``loop_gains.py --gains-out`` give the
-failures in the following table, on the same 16 seeds and on six directed
-runs of 1,000 sectors with a fixed zone, offset and gate (zone 0 at -0.2135
-% and -5.5 bits, zone 1 at -0.205 % and -6 bits and at -0.382 % and -2.5
-bits, zone 3 at +0.175 % and -4 bits, zone 5 at -0.3865 % and -6.5 bits,
-zone 6 at +0.357 % and -6.9 bits, seeds 101 to 106).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Gain sets
-     - Smallest acquisition margin (deg)
-     - Failed, seeds 1 to 16
-     - Slips among them
-     - Failed, directed
-   * - Reset values
-     - 20.1
-     - 12
-     - 9
-     - 19
-   * - ``--acq-damping 0.7 --trk-damping 0.7``
-     - 20.3
-     - 12
-     - 6
-     - 13
-   * - ``--acq-damping 0.5 --trk-damping 0.5``
-     - 20.2
-     - not run
-     - not run
-     - 17
-   * - Acquisition set of damping 0.5, reset tracking set
-     - 20.2
-     - not run
-     - not run
-     - 18
-
-Every slip follows a load of 0.10 to 0.22 % with a phase error of 0.07 to
-0.14 bit. At 26 dB the mean EPR4 phase term of zone 0 is 63 % of its linear
-value at 0.1 bit of phase, 12 % at 0.2 bit and about zero at 0.25 bit. In
-zone 1 such a load moves the phase by a further 0.077 bit during the
-nine-word loop delay, so the phase reaches 0.2 bit before the loop answers.
-With the reset gains the damping of the zone-0 acquisition set at 26 dB is
-2.5 and its integral path has a time constant of about 200 words against the
-64 words of Acquire, so the integrator is still far from the load error at
-the switch and the tracking set, with half the proportional gain, lets the
-phase walk off. A damping of 0.7 shortens that time constant and removes
-most zone-0 slips after the switch, but the larger integral gain leaves more
-noise in ``F`` and turns the slips into phase excursions with bit errors. No
-set within the margin returns the largest loads, because the margin at 30 dB
-limits the proportional gain.
-
-A first window that holds the build-up of the tone lies 0.02 to 0.04 cycle
-above the line through the later windows, often with a magnitude at or above
-their mean, so the angle test keeps it. Leaving window 0 out whenever it
-lies more than 1/64 cycle above that line, whatever its magnitude, refits
-the logged windows of the 16,000 random sectors to 7 loads above 0.15 %
-against 14, and moves the loads of 4 of the 12 failed sectors below 0.10 %.
-It also leaves out clean windows that noise lifted and moves 7 good loads to
-0.14 to 0.17 %, so the rule was left as it is. The reset values alone
-therefore do not meet use case one with DELAY 2 and 4 in zones 1 and 2.
+of reduced distance at the end of the data, which the 2T pad of the
+specification removes. With the noise raised to 18 dB over the last 64 data
+bits (``uc1_random +seed=3 +sectors=1000 +keep_going +tail_snr=18``), a pad
+of coded zeros (``+zero_pad``) gave 115 errors in the last two data bits of
+2,000 against 1,293 of 62,000 in the 62 bits before, and the 2T pad 37 of
+2,000 against 1,158 of 62,000 (both measured before the load refinement).
 
 Measured results
 ----------------
 
-The tests below were run with ``+loop_gains`` naming a file that
-``loop_gains.py --gains-out`` wrote, which holds the reset gains, windows
-and delays of every zone, and with the testbench's ACQ_BITS of 256. Their
+The tests below were run before the load refinement, with
+``+loop_gains`` naming a file that ``loop_gains.py --gains-out`` wrote,
+which held the reset gains, windows and delays of every zone of that time,
+and with the testbench's ACQ_BITS of 256. Their
 results are listed in the following table.
 
 .. list-table::
@@ -1807,8 +1716,9 @@ Area
 
 The area of each unit, synthesized alone, is given in the following table
 with an estimate formed from its datapath (section `Estimate`_). The units
-changed by the interpolator widths, the loop gains, the fit and the restart
-rules were run on the landed RTL. The others have not changed since their
+changed by the interpolator widths, the loop gains, the fit, the restart
+rules, the start hold, the delay line and the refinement were run on the
+landed RTL. The others have not changed since their
 runs. The slack is the worst setup slack of the unit run at the WC corner,
 including its port budgets.
 
@@ -1833,15 +1743,15 @@ including its port budgets.
      - +614.1
      - DC-free word, word sum tree, capture word
    * - ``nrc_delay_line``
-     - 4,115
-     - 844
-     - 603
+     - 5,633
+     - 952
+     - 770
      - 972
-     - 4.23
-     - +1,330.0
-     - 12 words of 53 bits and 12 DC estimates with their selects, which the
-       estimate leaves out. Every history flop is reset, so each maps to a
-       flop and an inverter
+     - 5.80
+     - +189.7
+     - 12 words of 53 bits, 12 DC estimates and two registered slot words
+       with their selects, which the estimate leaves out. Every history flop
+       is reset, so each maps to a flop and an inverter
    * - ``nrc_interp``
      - 24,473
      - 690
@@ -1871,12 +1781,12 @@ including its port budgets.
        until the BER measurement of section `Interpolator table and widths`_
        showed that 8 are enough
    * - ``nrc_timing_loop``
-     - 32,703
+     - 33,635
      - 1,219
-     - 3,916
+     - 4,009
      - 27,644
-     - 1.18
-     - −46.6
+     - 1.22
+     - −113.5
      - Slicer with its level table, lane terms, loop filter. The failing
        paths start at the unit's ``eq_i`` input (section `Paths left open`_)
    * - ``nrc_nco``
@@ -1889,17 +1799,17 @@ including its port budgets.
      - Positions formed twice, for a running word and a load word, to take
        the load off the phase path
    * - ``nrc_acq``
-     - 89,787
-     - 6,889
-     - 11,484
+     - 102,136
+     - 7,209
+     - 12,888
      - 47,370
-     - 1.90
-     - −321.4
-     - Correlator, cosine-table lookups, fit, 16-entry event queue that
-       carries 116 bits of attempt settings in every entry (section
-       `Excess`_). The estimate is that of the unit before the first-window
-       tests and the restart rules. The failing paths start at the unit's
-       inputs (section `Paths left open`_)
+     - 2.16
+     - −437.4
+     - Correlator, cosine-table lookups, fit with its refinement, 16-entry
+       event queue that carries 116 bits of attempt settings in every entry
+       (section `Excess`_). The estimate is that of the unit before the
+       first-window tests, the restart rules and the refinement. The failing
+       paths start at the unit's inputs (section `Paths left open`_)
    * - ``nrc_det_engine``
      - 23,178
      - 1,599
@@ -1960,12 +1870,12 @@ including its port budgets.
      - +363.6
      - Shared MAC (16 products), CORDIC, window plan and result FIFOs
    * - ``nrc_regfile``
-     - 31,973
-     - 4,903
-     - 4,377
+     - 32,348
+     - 4,955
+     - 4,394
      - 11,296
-     - 2.83
-     - −339.8
+     - 2.86
+     - −316.5
      - Zone table of 16 by 169 bits, two servo weight banks, configuration
        and status registers, and the read select, which the estimate leaves
        out. Every flop is reset. The failing paths run from the unit's
@@ -2076,6 +1986,17 @@ the failing endpoints fall from 484 to 39. The copy of the zone fields is
 kept for an assertion alone, so the unit loses 209 flops. In the
 ``nrc_regfile`` unit run the flag is the worst register endpoint, reached
 1.01 ns after the address input (+479.6 ps).
+
+The delay line picks its slot word a cycle ahead. The word at delay d of
+the next cycle is the one at d - 1 now, so the words at the delay in use and
+at the zone's delay are selected from the line and registered, and only a
+delay of zero passes the captured word through. The slot word then reaches
+the slot part through two 2-way selects from flops instead of a 13-way
+select by the delay register, which took about 0.5 ns of the path from the
+delay through the slot part to the NCO's upper-count copy. Assertions check
+both registered candidates against the direct select in every cycle, so the
+slot word is the same bit for bit, and the line grows by two entries of
+registers.
 
 Paths left open
 ---------------

@@ -175,11 +175,14 @@ module nrc_nco
   // The count arrives late from the phase adders. Only the low nibble adds it,
   // and its carry picks between the upper part and a registered copy of the
   // upper part plus one, because synthesis otherwise moves the increment
-  // behind the select.
+  // behind the select. The copy steps in the word after the carry, from a
+  // registered carry, so the increment never waits for the count. A word
+  // adds at most eight to the nibble, so no carry follows a carry at once.
   bit_index_t                              bit_count_q;
   logic       [IndexWidth-1:LowCountWidth] high_plus_q;
   logic       [           LowCountWidth:0] low_sum;
   logic                                    carry;
+  logic                                    carry_q;
   logic       [IndexWidth-1:LowCountWidth] high_next;
   bit_index_t                              bit_count_d;
 
@@ -192,9 +195,13 @@ module nrc_nco
     if (!rst_ni) begin
       bit_count_q <= '0;
       high_plus_q <= (IndexWidth - LowCountWidth)'(1);
-    end else if (running_q) begin
-      bit_count_q <= bit_count_d;
-      if (carry) begin
+      carry_q     <= 1'b0;
+    end else begin
+      carry_q <= running_q && carry;
+      if (running_q) begin
+        bit_count_q <= bit_count_d;
+      end
+      if (carry_q) begin
         high_plus_q <= high_plus_q + 1'b1;
       end
     end
@@ -246,7 +253,11 @@ module nrc_nco
   `NRC_ASSUME(FlywheelStepInRange_M,
               !running_q || (flywheel_step_i >= StepMin && flywheel_step_i <= StepMax))
   `NRC_ASSUME(LoopStateKnown_M, loop_i != LoopRsvd)
-  `NRC_ASSERT(HighPlusOne_A, high_plus_q == bit_count_q[IndexWidth-1:LowCountWidth] + 1'b1)
+  `NRC_ASSERT(HighPlusOne_A,
+              carry_q || (high_plus_q == bit_count_q[IndexWidth-1:LowCountWidth] + 1'b1))
+  `NRC_ASSERT(HighPlusAfterCarry_A,
+              !carry_q || (high_plus_q == bit_count_q[IndexWidth-1:LowCountWidth]))
+  `NRC_ASSERT(NoCarryAfterCarry_A, !(carry_q && running_q && carry))
   `NRC_ASSERT(HeldStepKept_A, (running_q && hold_i && !load) |=> $stable(step_q))
   `NRC_COVER(LoadTaken_C, load)
   `NRC_COVER(FullWord_C, running_q && count == lane_count_t'(Lanes))

@@ -35,7 +35,7 @@ through APB4. The specification is `doc/interface.rst`.
 | Compactor | Built, bit conservation proved at two lanes |
 | Six radix-4 sliding-block Viterbi engines, postcoder | Built |
 | Timing and gain loops, nine-slot loop, per-zone gains with signed exponents, acquisition-to-tracking switch | Built; below target at 20 dB (known issues) |
-| Acquisition: correlator with image removal, CORDIC, least-squares load that leaves out a first window holding the preamble start, held-frequency decision | Built |
+| Acquisition: correlator with image removal, CORDIC, least-squares load that leaves out a first window holding the preamble start, refinement of the load from the windows after the find, held-frequency decision | Built |
 | Sequencer: defined outcome of every read-gate restart and zone write, at most eight attempts in flight | Built |
 | Framer: sync search with tolerance, packets and causes, split sectors, loss of lock, eight attempt records | Built |
 | 8-beat skid buffer with overflow and ordering rules | Built, beat order proved |
@@ -71,17 +71,17 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 16,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 32,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21 words in zones 0 to 15 with the reset delays, measured in every zone at `vga_code_o` through the gain update of the disturbed word, which the specification places on the edge of its NCO update; above 10 words in every zone | `make test` (`loop_delay_zones`) |
-| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 7 of 16,000 sectors fail over seeds 1 to 16 (0 to 3 a seed; seeds 1, 3, 4 and 6 fail one, seed 10 three, the other eleven pass; known issues) | `make accept-uc1` |
+| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | Seeds 1 to 16: 0 of 16,000 sectors fail. Seeds 17 to 32: 2 of 16,000 fail (seeds 23 and 32, one zone-0 sector each), each with a two-bit error at a phase error below 0.03 bit that the floating-point receiver makes at the same bits on the same samples (known issues); no sector slips | `make accept-uc1` |
 | Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
 | Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
-| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | 0.025 bit and 0.035 % (zone 0), 0.026 bit and 0.038 % (zone 7), 0.023 bit and 0.034 % (zone 15) | `make accept-acq` |
-| Acquisition at 20 dB, 1,000 attempts a point | reported | 221 failed (zone 0, 10 with no load), 96 (zone 7, 4 with no load), 47 (zone 15); 0.047, 0.044 and 0.032 bit, 0.069, 0.071 and 0.060 % rms | `make accept-acq` |
-| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.62, 1.72, 1.64 % (zones 0, 7, 15); 20 dB: 2.57 % (zone 7), 2.55 % (zone 15), zone 0 slips | `make test` (`track_jitter`) |
+| Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | Load: 0.025 bit and 0.035 % (zone 0), 0.026 bit and 0.038 % (zone 7), 0.023 bit and 0.034 % (zone 15). After the refinement, at its slot: 0.024 bit and 0.022 % (zone 0), 0.028 bit and 0.025 % (zone 7), 0.032 bit and 0.025 % (zone 15), worst of 1,000 0.075, 0.090 and 0.088 % | `make accept-acq` |
+| Acquisition at 20 dB, 1,000 attempts a point | reported | 119 failed (zone 0, 10 with no load), 40 (zone 7, 4 with no load), 30 (zone 15); load 0.047, 0.044 and 0.032 bit, 0.069, 0.071 and 0.060 % rms, refined 0.041, 0.048 and 0.046 % rms | `make accept-acq` |
+| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.53, 1.57, 1.66 % (zones 0, 7, 15); 20 dB: 2.45 % (zone 7), 2.71 % (zone 15), zone 0 slips (44.1 %) | `make test` (`track_jitter`) |
 | BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.67 (zone 0), 0.46 (zone 7), 1.27 (zone 15); 25, 1 and 2 of 489 sectors lost to the sync mark (a missed mark or a false one), reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
-| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 8.3 (zone 0), 25.0 (zone 7), 81.5 (zone 15); jitter 0.20, 0.11 and 0.085 bit rms; 43, 6 and 4 of 489 sectors failed | `make accept-ber` |
+| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 4.9 (zone 0), 14.2 (zone 7), 57.4 (zone 15); jitter 0.153, 0.079 and 0.073 bit rms; 42, 2 and 4 of 489 sectors failed | `make accept-ber` |
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
@@ -122,12 +122,12 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` fails 7 of 16,000 sectors over seeds 1 to 16 (seed 1 to seed 16: 1, 0, 1, 1, 0, 1, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0). Three slip after loads of 0.118 to 0.187 % and 0.08 to 0.11 bit, one of them in Acquire. The phase passes the peak of the Mueller-Muller S-curve before the loop answers and stays 0.2 to 0.25 bit out, where the detector has almost no slope at 26 dB, so neither Acquire nor Track pulls it back. Four make four to twelve bit errors at phase excursions of 0.14 to 0.25 bit in Acquire. A frequency handoff at the gain switch does not remove them (design notes, section Limits at 26 dB). The spread of the load is the lever, widest in zones 1 and 2, whose eight windows span 68 and 72 bits; more windows there need a DELAY above 2 and 4, which the delay and latency budget does not allow. `uc1_random` 23 and 48 (zone 0, 0.2135 % slow, gate 5.5 bits early), 15 and 61 (zone 5, 0.3865 % slow, gate 6.5 bits early) and the random `uc1_random 2` (a zone-2 sector whose load left 0.2345 %) fail for the same reason |
-| 20 dB operation | With the closed loops at 20 dB the BER is 8 to 82 times the floating-point receiver's and the jitter 0.09 to 0.2 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and the nine-slot delay with the fit's extrapolation takes the worst 20 dB loads (0.15 to 0.28 %) there before the loop answers, so no gain set pulls them in. In zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
-| Acquisition at 20 dB | 221, 96 and 47 of 1,000 attempts fail in zones 0, 7 and 15, most after loads beyond the loop's 20 dB pull-in (0.035 to 0.09 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
+| Use case one acceptance | `make accept-uc1` passes on seeds 1 to 16 (16,000 sectors) and fails one sector in each of seeds 23 and 32 over seeds 17 to 32. Both are zone-0 sectors with one wrong NRZ bit (two data bits after the 1⊕D² postcoder) at a phase error of 0.002 and 0.022 bit, no slip and the mark found, and the floating-point receiver makes the same errors at the same bits on the same samples (`uc1_random +keep_going +float_check`). They are noise errors of the channel at 26 dB: over 30 million zone-0 bits at 26 dB the block makes 24 bit errors in 7 sectors and the floating-point receiver 60 to 78, so about one 1,000-sector run in 30 holds such a sector. Every written bit is delivered exactly once in all 32,000 sectors, and no timing failure is left (design notes, section Limits at 26 dB) |
+| 20 dB operation | With the closed loops at 20 dB the BER is 4.9 to 57 times the floating-point receiver's and the jitter 0.07 to 0.15 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and in zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value, so the phase walks through the bit cells in Track in some sectors even after a good load. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
+| Acquisition at 20 dB | 119, 40 and 30 of 1,000 attempts fail in zones 0, 7 and 15, most after loads or refinements beyond the loop's 20 dB pull-in (the worst refined loads reach 0.14 to 0.18 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
-| Detector-gain table | The detector gains in the design notes, from which the reset loop gains were derived, were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3), and neither the table nor the gains have been regenerated |
+| Detector-gain table | The reset tracking sets and acquisition integral gains were derived from the detector gains in the design notes, which were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3) and gives other sets, which over `uc1_random` seeds 1 to 32 fail one sector more (a zone-3 noise error in Track) than the reset values (design notes, section Loop gains); the table and the reset sets have not been regenerated |
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
