@@ -371,8 +371,9 @@ weight and centre-distance registers take the values for ``V'`` windows and
 ``n_R - n_c'``, so the last window needs only the load's stage-1 products,
 with ``S2' = 2·U - (V' + 2k - 1)·S1'`` folded into the weights. The cycles
 of the refinement, relative to ``c_r``, the cycle of the word ``w_r`` that
-holds the last sample of window ``W + K - 1``, are given in the following
-table.
+holds the last sample of window ``W + K - 1``, and to ``c_E``, that of the
+word that holds the last sample of the finding window, are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -419,8 +420,9 @@ pending flag of the load and the Load state), and the loop filter selects it
 for the proportional term. A gate event or a start on the word of slot
 ``s_R - 1`` drops the kick late, as the integrator load is dropped, by
 selecting a step sum formed beside the kicked one with the proportional
-term in its place. In slot ``s_R`` the refinement is dropped by a gate
-event or start on its own word, and otherwise loads ``F = dF'``, which the slot part selects from a
+term in its place. A gate event on the word of slot ``s_R`` makes the NCO
+take the flywheel step, which carries no kick. In slot ``s_R`` the
+refinement is dropped by a gate event or start on its own word, and otherwise loads ``F = dF'``, which the slot part selects from a
 register of the fit one cycle after the kick.
 
 Unit runs at the WC corner give the setup slack of the refinement's paths
@@ -1946,10 +1948,11 @@ are given in the layout table of the README. The acquisition slot unit has more
 ports than a 40 % core has pin places, so it is laid out at 12 %.
 
 The routed units took 20 minutes to two hours each on a shared machine, and
-the detailed router needed up to 10 GB for 30,000 to 40,000 cells. The acquisition
-unit and the equalizer are above the size that it routes in that time, and
-they would be laid out by parts (an equalizer lane group, the correlator
-and the fit apart). The synthesized netlist has not been simulated, and no
+the detailed router needed up to 11 GB for 30,000 to 45,000 cells. The
+acquisition front (99,067 cells after global route) needed 18 GB in the
+first stage of detailed route, and the acquisition unit and the equalizer
+are larger still, so the fit and the loop filter, which the refinement
+changed, are also laid out as units of their own (``PNR_UNITS``). The synthesized netlist has not been simulated, and no
 run from X in Icarus has been made.
 
 Changed paths

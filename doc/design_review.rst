@@ -17,9 +17,10 @@ requirements and the plan, working concrete cases through it. Each fault they
 could show is listed in the following table with its fix and the test that
 covers it. A later reading of the plan added rows R1 to R6. Rows 15 to 24
 come from the review of the change that moved acquisition ahead of the data
-path, section `Acquisition change`_, and rows 25 to 31 from the review of the
+path, section `Acquisition change`_, rows 25 to 31 from the review of the
 change to the loop gains, the fit, the restarts and the interpolator, section
-`Gain, fit and restart change`_.
+`Gain, fit and restart change`_, and rows 32 to 36 from the review of the
+load refinement, section `Load refinement change`_.
 
 .. list-table::
    :header-rows: 1
@@ -402,3 +403,85 @@ following table.
      - ``vga_agc_off_zone_write`` writes CTRL.ZONE in the data of a sector
        with AGC off and different VGA presets, and checks ``vga_code_o``
        edge by edge against the model and every bit of the sector
+
+Load refinement change
+======================
+
+The change refines a preamble load that sets the measured frequency from
+the REFINE windows after the finding window, with a refit applied in slot
+``w_r + 13`` as ``F = dF'`` and a one-slot kick of the step, and keeps the
+words up to the refinement in Load. It was reviewed against the
+requirements, the specification and the design notes by a reviewer who had
+no part in it. The kick's sign and size, the dF formula, the kick
+multiplier's width, the fit distances (``n_R - n_c'`` from 24 to 400
+samples, within the 11-bit operand), the separation of the load and
+refinement cycles in the shared fit stages, gate events on every word from
+``w_L`` to ``w_R + 1`` in zone 0, held loads, resumes, PRE_TIMEOUT, zone
+writes during the attempt, the gain loop, the latency bound and the sync
+window were checked and gave the outcomes the specification states. The
+faults found are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - The reset REFINE values were said to end the refinement windows a
+       word before the end of the preamble with the gate 8 bits into it.
+       The margin is 120·s - 8 - 16·(W + K) samples, with s the samples per
+       bit, and it is 1.1 samples in zone 12, 1.6 in zone 9 and 2.1 in zone
+       3. With a gate later than the specification allows (16 bits in zone
+       12) the last window lies half on the mark, still hits, and tilts the
+       refinement with the largest weight of the fit
+     - Medium
+     - The specification now gives the true margins. The gate placement of
+       the specification (within 8 bits) keeps every window in the
+       preamble, so the reset values are kept; a gate beyond it is outside
+       the specified operation
+     - ``uc1_random`` and ``acq_stats`` draw gates within 8 bits of the
+       preamble in every zone
+   * - 33
+     - The design notes dropped the kick only for a gate event on the word
+       of slot ``s_R - 1``. For a gate event on the word of slot ``s_R`` the
+       kicked step could be read as used, which would move P and the bit
+       count after the attempt
+     - Medium
+     - None needed in the design: a word with the read gate low or the
+       servo gate high takes the flywheel step, which carries no kick. The
+       specification and the design notes now say so
+     - ``refine_corner`` (a one-word gate low on each word from ``s_R - 3``
+       to ``s_R + 1``), ``refine_edges``
+   * - 34
+     - The Load hold "up to slot ``w_e + K·N/8 + 14``" did not say whether it
+       outlives the attempt. A gate low of one word after a load at DELAY
+       12, a restart and a held load of the next attempt leave a slot that
+       is Load under one reading and Acquire under the other. A wedge right
+       after the load raised the same question
+     - Medium
+     - Fixed in the specification (section Load): the hold belongs to the
+       attempt, a gate event or wedge ends it, and the next attempt or the
+       resume starts its own states. The block already behaves so
+     - ``refine_edges`` (gate falls with restarts, wedges),
+       ``refine_corner``
+   * - 35
+     - The kick moves later bits by ``n·kick`` with ``n`` the bits of slot
+       ``s_R``, not exactly by ``4·dpsi/2^16`` bit (0.90 to 1.18 of it), and
+       the step clamp cuts a kick above about ``dpsi`` 3460 in zone 15 at
+       +0.4 %. Up to about 0.044 bit of a quarter-bit correction is left
+       to Acquire
+     - Low
+     - Stated in the specification. The loop takes the rest in Acquire
+     - ``acq_stats`` (phase error at the refinement slot)
+   * - 36
+     - REFINE 5 to 7 act as 4 in the refinement but the Load hold formula
+       named ``K`` without saying which, and ACQ_BITS shorter than the hold
+       left it open whether a word of Acquire follows Load
+     - Low
+     - Fixed in the specification: ``K`` is the count in use, and the
+       machine moves to Track at once when ACQ_BITS have passed in Load
+     - ``refine_edges`` (REFINE 0 to 7)

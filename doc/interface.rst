@@ -826,8 +826,7 @@ origin ``psi_0`` when that window is left out.
 with ``RW = floor(2^16·6/(V·(V²-1)) + 0.5)`` and ``VW = floor(2^16/V +
 0.5)``. ``n_c`` is the sample at the centre of the fit, the first sample of
 window ``m = k`` plus ``N·V/2``, and ``n_L = 8·w_L`` is lane 0 of the load
-word ``w_L`` (section `Preamble correlator`_). ``n_L - n_c`` is negative
-when the delay line places the load word before the centre of the fit.
+word ``w_L`` (section `Preamble correlator`_).
 
 A start on word *w* in slot *s* sets ``B`` and ``F`` as section `Starts and
 the held frequency`_ states, and the step of slot *s* + 1 onward uses them.
@@ -905,17 +904,24 @@ because no word between them is active. The step of slot ``s_R`` is
 takes the place of the proportional term ``prop_{s_R - 9}``, which is not
 added even when the word nine slots earlier was active. ``F = dF'`` applies
 from slot ``s_R + 1`` onward. The kick moves every later bit by
-about ``4·dpsi/2^16`` of a bit, spread over the bits of slot ``s_R``, so no
-bit is dropped or repeated. STATUS.LOAD_REFINED tells whether the last load
+``n·kick/2^22`` samples, with ``n`` the bits of slot ``s_R``, which is
+``4·dpsi/2^16`` of a bit within the ratio of ``n`` to ``8·2^22/S_z``. It is
+spread over the bits of slot ``s_R``, so no bit is dropped or repeated, and
+the step clamp can cut it (in zone 15 at +0.4 % a ``dpsi`` above about 3460).
+A gate event on the word of slot ``s_R`` makes the NCO flywheel there, so
+that slot carries no kick. STATUS.LOAD_REFINED tells whether the last load
 was refined.
 
 The load word and the word after it stay in Load, because their phase terms
 straddle the jump in phase. After a load that can be refined (``K`` not
-zero and ``F = dF`` set), every word up to the one in slot ``w_e + K·N/8 +
-14`` stays in Load, whether the refinement is made or not, so the loop takes
-no phase term from the words that the refinement corrects. The machine is
-then in Acquire until ACQ_BITS bits have passed, counted from the first bit
-of the load word, and moves to Track.
+zero and ``F = dF`` set), every word of the attempt up to the one in slot
+``w_e + K·N/8 + 14``, with ``K`` the count in use (at most 4), stays in
+Load, whether the refinement is made or not, so the loop takes no phase
+term from the words that the refinement corrects. A gate event or wedge
+ends the attempt's Load as it ends any state, and the next attempt or the
+resume starts its own states. The machine is then in Acquire until
+ACQ_BITS bits have passed, counted from the first bit of the load word, and
+moves to Track, at once if they have passed in Load.
 
 CORDIC
 ------
@@ -1662,9 +1668,9 @@ are those derived for the nine-slot loop, with their phase margins held for
 the detector gains of both the PR4 and the EPR4 target at PW50/T 2.0 from
 20 to 30 dB, the acquisition set keeps the proportional gain of the tracking
 set, the window counts and delays keep the load ahead of the sync
-mark within the 64-word latency bound, and the refinement windows end a
-word before the end of the preamble when the read gate rises 8 bits into
-it.
+mark within the 64-word latency bound, and the refinement windows end
+inside the preamble when the read gate rises 8 bits into it (by 1.1 samples
+in zone 12, 1.6 in zone 9, 2.1 in zone 3 and more in the other zones).
 
 .. list-table::
    :header-rows: 1

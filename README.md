@@ -99,20 +99,22 @@ and BC corners after routing, and hold slack the worse of both.
 | Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | DRC | Cells | Core (um2) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|
 | `nrc_det_engine` (one of six) | +337.4 | 0 | +27.7 | 0 | 24,307 | 7,423 | 41.2 % | Routed, met |
-| `nrc_nco` | +145.2 | 0 | +38.2 | 0 | 6,413 | 1,733 | 41.3 % | Routed, met |
+| `nrc_nco` | +247.4 | 0 | +29.0 | 0 | 6,573 | 1,781 | 41.1 % | Routed, met |
 | `nrc_frontend` | +649.6 | 0 | +34.3 | 0 | 2,002 | 493 | 47.4 % | Routed, met |
 | `nrc_skid` | +297.3 | 0 | +29.6 | 0 | 3,831 | 1,204 | 42.5 % | Routed, met |
 | `nrc_compactor` | +979.5 | 0 | +32.3 | 0 | 1,054 | 283 | 43.5 % | Routed, met |
 | `nrc_apb_bridge` | +973.2 | 0 | +28.5 | 0 | 750 | 184 | 50.7 % | Routed, met, both clocks at 2.5 ns |
-| `nrc_acq_slot` | -114.2 | -29,347.3 | +23.7 | 0 | 6,882 | 4,943 | 15.7 % | Routed. Setup fails on 367 endpoints; the worst path runs from the `tag_i` input port to the `event_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,382 ps; second attempt |
-| `nrc_timing_loop` | +84.1 after clock tree | 0 | +20.1 after clock tree | not routed | 38,973 | | | Detailed route stopped in its second pass (killed when the machine ran out of memory); one attempt |
+| `nrc_acq_slot` | -65.2 | -6,218.7 | +21.3 | 0 | 7,062 | 4,909 | 16.1 % | Routed. Setup fails on 285 endpoints; the worst path runs from the `bit_count_i` input port through the end-of-Acquire compare to the `loop_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,305 ps |
+| `nrc_timing_loop` | | | | not routed | 38,973 (earlier RTL) | | | Not laid out in its current form. A run of an earlier version stopped in detailed route when the machine ran out of memory (+84.1 ps setup and +20.1 ps hold after the clock tree); its loop filter, which the refinement changed, is laid out alone (row below) |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
 | `nrc_acq_front` | | | | not routed | | | 40 % | Not laid out in its landed form. The runs of two earlier versions were stopped when the RTL changed (the first in timing repair after global route at -234 ps, on paths from the `cfg_i` input port to the `tag_o` output port), and the run of the landed RTL was stopped in synthesis to free memory for the whole-design synthesis |
 | `nrc_regfile` | -273.7 | -7,298.6 | +28.9 | 0 | 39,907 | 10,279 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,217 ps; second attempt |
-| `nrc_delay_line` | +109.1 | 0 | +23.3 | 0 | 5,513 | 1,497 | 45.3 % | Routed, met |
+| `nrc_delay_line` | +56.9 | 0 | +26.3 | 0 | 7,050 | 1,918 | 44.6 % | Routed, met |
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
-| `nrc_det_merge` | | | | | | | | Stopped in its first detailed-route iteration (5,628 violations left) to free memory for the changed units |
+| `nrc_det_merge` | +70.7 | 0 | +36.7 | 0 | 27,885 | 8,437 | 44.0 % | Routed, met |
+| `nrc_loop_filter` (part of the timing loop) | +85.5 | 0 | +50.7 | 0 | 8,140 | 2,144 | 41.3 % | Routed, met |
+| `nrc_acq_fit` (part of the acquisition front) | -56.3 | -664.1 | +37.0 | 0 | 43,448 | 11,752 | 42.9 % | Routed. Setup fails on 16 endpoints, all from the `win_count_i` input port through the origin select to the `origin_o` output port (0.5 ns between the two port budgets); register-to-register paths meet by +481 ps |
 | `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp` | | | | | | | | Not run |
 
 ## Known issues
