@@ -1637,15 +1637,15 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-The whole design synthesizes to 438,232 cells with 36,789 flops and
-56,290 um2 of cell area, with both clocks at 2.5 ns. Three setup endpoints
-fail at the WC corner, all in the path group of the NCO, and no hold
-endpoint fails at either corner. Timing after synthesis uses ideal clocks
-and no wire load, and the recovery and removal checks of the reset pins are
-left to the layout runs, because the reset nets have no buffer tree yet.
-The clock-crossing paths are bounded to one period of the receiving clock
-by ``set_max_delay -ignore_clock_latency`` and reported apart. The worst
-path of each group is given in the following table.
+The whole design synthesizes to 448,758 cells with 37,078 flops and
+57,515 um2 of cell area, with both clocks at 2.5 ns. No setup endpoint fails
+at the WC corner and no hold endpoint at either corner. Timing after
+synthesis uses ideal clocks and no wire load, and the recovery and removal
+checks of the reset pins are left to the layout runs, because the reset
+nets have no buffer tree yet. The clock-crossing paths are bounded to one
+period of the receiving clock by ``set_max_delay -ignore_clock_latency`` and
+reported apart. The worst path of each group is given in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -1654,41 +1654,43 @@ path of each group is given in the following table.
    * - Group
      - Setup slack (ps)
      - Worst path
-   * - ``u_nco``
-     - -42.7
-     - A zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part to the NCO's load select, lane count and upper-count copy, 49 cells deep, 3 failing endpoints
-   * - ``u_acq``
-     - +41.5
-     - Within the correlator CORDIC
    * - ``clk_i (other units)``
-     - +121.3
+     - +141.4
      - Within the servo estimator's CORDIC
+   * - ``u_acq``
+     - +155.1
+     - Correlator word to its image-removal register
+   * - ``u_nco``
+     - +177.7
+     - Delay in use through the slot part to the NCO's bit count, 48 cells
+       deep
    * - ``u_det``
-     - +394.3
-     - Engine joint sums to the engine's result register
-   * - ``u_interp``
-     - +412.2
-     - Delay line's delay setting to the interpolator pair sums
+     - +431.7
+     - Within an engine's result register
    * - ``u_framer``
-     - +480.9
+     - +559.5
      - Event queue read pointer to the attempt records
+   * - ``u_interp``
+     - +629.7
+     - Delay line's estimate delay to the interpolator output
    * - ``u_frontend``
-     - +591.3
+     - +678.6
      - DC estimate update
    * - ``u_equalizer``
-     - +736.2
+     - +710.2
      - Pair sums to the equalizer output
    * - ``u_regfile``
-     - +1,060.2
-     - Framer pointer to the interrupt flags
+     - +853.8
+     - Bridge address through the next-configuration compare to the
+       zone-change flag
    * - ``u_skid``
-     - +1,081.0
+     - +1,110.6
      - TREADY to the beat queue
    * - pclk_i to clk_i
-     - +1,377.9
-     - Bridge address through the register file's write decode and zone select to the configuration register, against the 2,500 ps bound
+     - +853.8
+     - The same path, against the 2,500 ps bound
    * - clk_i to pclk_i
-     - +2,197.4
+     - +2,221.8
      - Bridge response to PRDATA, against the 2,500 ps bound
    * - Hold, BC corner
      - +28.3
@@ -1696,18 +1698,21 @@ path of each group is given in the following table.
 
 The start of an attempt reaches the NCO in its own word, through the delay
 line at DELAY 0 and the slot part, and the NCO's load select, lane count and
-bit count follow it in the same cycle. The acquisition front therefore takes
-every term of the start that is known a word ahead from one flop, and only
-the gates, the room flag and the compare of the zone fields against their
-registered copy stay in series. The NCO keeps the upper part of its bit
-count plus one in a register, so that the carry of the low nibble selects
-between two registers. The compare of about 250 zone-field bits and the
-NCO's load path still leave the three endpoints above failing, and this is
-listed among the known issues. The failing paths and the slack of the other
-groups move by tens of picoseconds between synthesis runs of nearly equal
-RTL, because the technology mapping restructures the flattened design. The
-register-file read and write paths meet inside the whole design with the
-crossing bounds.
+bit count follow it in the same cycle. Three changes keep that path inside
+the cycle. The acquisition front takes every term of the start that is
+known a word ahead from one flop, and the zone-field change from a flag
+that the register file registers (section `Acquisition`_). The delay line
+picks its slot word a cycle ahead (section `Changed paths`_). The NCO keeps
+the upper part of its bit count plus one in a register, which the carry
+selects and which steps in the word after a carry from a registered copy of
+the carry. The slack of a group moves by up to about 300 ps between
+synthesis runs of nearly equal RTL, because the technology mapping
+restructures the flattened design. Before the last two changes this path
+met by +154.2 ps in one run and missed by -146.4 ps in the next, whose RTL
+differed only in the loop filter's step sums and the reset gains, each time
+at the copy of the upper count, and with the delay line's change alone it
+missed by -23.5 ps. The register-file read and write paths meet inside the whole
+design with the crossing bounds.
 
 The paths that fail in the unit runs of the acquisition unit, the timing
 loop and the register file start or end at unit ports whose budgets do not

@@ -57,7 +57,7 @@ is not needed. CI installs ccache from Debian.
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 55 minutes on eight cores shared with layout and synthesis runs) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 16 minutes on eight cores shared with layout and synthesis runs) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
@@ -85,11 +85,11 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | 97.4 % of lines, 95.9 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
+| RTL coverage | 90 % of lines and branches | 96.9 % of lines, 96.4 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
-| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | -42.7 ps on 3 endpoints (register-file zone field through the acquisition front's zone compare and start to the NCO, known issues); every other group meets, the clock crossings by +1,377.9 ps and +2,197.4 ps against their one-period bounds | `make synth` |
+| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | +141.4 ps, no failing endpoint (worst in the servo estimator's CORDIC; the start path to the NCO +177.7 ps); the clock crossings meet by +853.8 ps and +2,221.8 ps against their one-period bounds | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 438,232 cells, 36,789 flops, 56,290 um2 | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 448,758 cells, 37,078 flops, 57,515 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
@@ -107,8 +107,8 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_acq_slot` | -65.2 | -6,218.7 | +21.3 | 0 | 7,062 | 4,909 | 16.1 % | Routed. Setup fails on 285 endpoints; the worst path runs from the `bit_count_i` input port through the end-of-Acquire compare to the `loop_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,305 ps |
 | `nrc_timing_loop` | | | | not routed | 38,973 (earlier RTL) | | | Not laid out in its current form. A run of an earlier version stopped in detailed route when the machine ran out of memory (+84.1 ps setup and +20.1 ps hold after the clock tree); its loop filter, which the refinement changed, is laid out alone (row below) |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
-| `nrc_acq_front` | | | | not routed | | | 40 % | Not laid out in its landed form. The runs of two earlier versions were stopped when the RTL changed (the first in timing repair after global route at -234 ps, on paths from the `cfg_i` input port to the `tag_o` output port), and the run of the landed RTL was stopped in synthesis to free memory for the whole-design synthesis |
-| `nrc_regfile` | -273.7 | -7,298.6 | +28.9 | 0 | 39,907 | 10,279 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,217 ps; second attempt |
+| `nrc_acq_front` | -14.4 after global route | | +20.4 after global route | not routed | 99,067 | | 40 % | Placed, clock tree built and globally routed; detailed route not completed (about 18 GB in its first stage). The worst global-route path runs from the `room_plain_i` input port through the start enable to the correlator's lane phases, a path that in the whole design starts at a flop of the slot part |
+| `nrc_regfile` | -297.7 | -8,326.7 | +35.6 | 0 | 42,700 | 10,946 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,052 ps |
 | `nrc_delay_line` | +56.9 | 0 | +26.3 | 0 | 7,050 | 1,918 | 44.6 % | Routed, met |
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
@@ -133,9 +133,8 @@ The open items are the following.
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
-| Whole-design timing | With both clocks at 2.5 ns, 3 endpoints fail setup by up to 42.7 ps at the WC corner after synthesis, on a 49-cell path from a zone field of the register file through the acquisition front's zone compare and start, the delay line and the slot part into the NCO's load select, lane count and the carry that steps its upper-count copy. Taking the start from flops and registering the upper count plus one moved the miss from -43.0 ps (5 endpoints) through -97.2 ps (11) to this figure; a further variant that stepped the copy a word later measured -69.7 ps, and between that run and the landed RTL's, which differ only in the NCO, groups whose RTL is the same moved by up to 140 ps (the servo CORDIC from +121.3 to -18.7 ps), so the figure is that of the landed RTL's run. It is not fixed |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Ten units are routed with no violation and met (`make pnr`): the detector engine, dispatch and postcoder, the NCO, the front end, the delay line, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops. The acquisition front was not laid out in its landed form (table above), the timing loop stopped in an earlier run, and the detector merge was stopped in detailed route to free memory. The acquisition unit whole (96,492 cells) and the equalizer (68,221 cells) are above what this machine routes in the time available, and the servo estimator and the interpolator were not run. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Twelve units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route needs about 18 GB, more than this machine had free beside the other runs, so its detailed route has not been completed. The timing loop is not laid out in its current form (its loop filter is), the acquisition unit whole and the equalizer are above what this machine routes, and the servo estimator and the interpolator were not run. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
