@@ -979,7 +979,8 @@ to 32 (1,000 sectors each, 26 dB) and ``acq_stats`` seed 1 (1,000 attempts
 at 20 dB in zones 0, 7 and 15) are listed in the following table. Every
 failure of the noise column is a two-bit error at a phase error below
 0.03 bit, and in seeds 23 and 32 the floating-point receiver makes the same
-errors (``+float_check``).
+errors (``+float_check``). The files named in the table are in
+``dv/tests/cases`` for ``+loop_gains``.
 
 .. list-table::
    :header-rows: 1
@@ -991,26 +992,28 @@ errors (``+float_check``).
      - Noise errors
      - Failed at 20 dB (zones 0, 7, 15)
    * - Designed acquisition set, reset tracking set
+       (``gains_wide_acq.txt``)
      - 2
      - 0
      - 2
      - 112, 39, 23
-   * - Tracking set in both
+   * - Tracking set in both (``gains_acq_trk.txt``)
      - 0
      - 0
      - 2
      - 121, 50, 41
-   * - Tracking proportional and acquisition integral gain (reset values)
+   * - Tracking proportional and acquisition integral gain, the reset
+       values (``gains_acq_trk_kp.txt``)
      - 0
      - 0
      - 2
      - 119, 40, 30
-   * - Sets the script gives today
+   * - Sets the script gives today (``gains_script_acq_kp.txt``)
      - 0
      - 1
      - 3
      - 108, 37, 26
-   * - Sets the script gives today, with the rule
+   * - Sets the script gives today, with the rule (``--gains-out``)
      - 0
      - 0
      - 3
