@@ -1419,9 +1419,9 @@ The failing cases of the closed-loop tests at 20 dB have these causes:
 Limits at 26 dB
 ---------------
 
-Over seeds 1 to 32 of ``make accept-uc1`` (32,000 random sectors at 26 dB
-with the reset table and the 2T pad) seeds 1 to 16 pass, and seeds 23 and
-32 fail one zone-0 sector each. Each failed sector is a
+Over seeds 1 to 48 of ``make accept-uc1`` (48,000 random sectors at 26 dB
+with the reset table and the 2T pad) seeds 1 to 16 pass, and seeds 23, 32
+and 37 fail one sector each. In seeds 23 and 32 the failed sector is a
 two-bit error at a phase error below 0.03 bit, with no slip and the mark
 found, and the floating-point receiver of use case two, run on the same
 samples (``uc1_random +keep_going +float_check``), makes the same errors at
@@ -1429,6 +1429,15 @@ the same bits. In 30 million zone-0 bits of ``ber_point +zone=0 +snr=26``
 the block made 24 bit errors in 7 sectors and the floating-point receiver
 60 to 78, so such a sector is expected in about one 1,000-sector run in 30.
 These errors are the channel's at 26 dB, not a timing failure.
+
+Seed 37 fails sector 781 (zone 1, written 0.122 % fast, gate 5.1 bits into
+the preamble). Its load left -0.073 % and -0.036 bit, and its refinement,
+from twelve windows, -0.096 % and -0.088 bit, a tail of the refined spread
+in the same direction as the load. After the Load hold the loop, with the
+tracking proportional gain, leaves the phase 0.10 to 0.13 bit late through
+Acquire. Data bits 47 and 49 are wrong at -0.121 bit,
+and the floating-point receiver on the same samples makes no error, so this
+sector is a timing failure, one in 48,000.
 
 Without the load refinement, 7 of the 16,000 sectors of seeds 1 to 16
 failed. Their loads lay in the tail of the frequency spread (0.12 to 0.19 %

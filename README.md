@@ -71,10 +71,10 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 32,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 48,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21 words in zones 0 to 15 with the reset delays, measured in every zone at `vga_code_o` through the gain update of the disturbed word, which the specification places on the edge of its NCO update; above 10 words in every zone | `make test` (`loop_delay_zones`) |
-| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | Seeds 1 to 16: 0 of 16,000 sectors fail. Seeds 17 to 32: 2 of 16,000 fail (seeds 23 and 32, one zone-0 sector each), each with a two-bit error at a phase error below 0.03 bit that the floating-point receiver makes at the same bits on the same samples (known issues); no sector slips | `make accept-uc1` |
+| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | Seeds 1 to 16: 0 of 16,000 sectors fail. Seeds 17 to 48: 3 of 32,000 fail. Two (seeds 23 and 32, zone 0) have a two-bit error at a phase error below 0.03 bit that the floating-point receiver makes at the same bits on the same samples; one (seed 37, zone 1) has a two-bit error at a phase excursion of 0.12 bit after a refinement in the tail of its spread, which the floating-point receiver does not make (known issues). No sector slips | `make accept-uc1` |
 | Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
 | Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
 | Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | Load: 0.025 bit and 0.035 % (zone 0), 0.026 bit and 0.038 % (zone 7), 0.023 bit and 0.034 % (zone 15). After the refinement, at its slot: 0.024 bit and 0.022 % (zone 0), 0.028 bit and 0.025 % (zone 7), 0.032 bit and 0.025 % (zone 15), worst of 1,000 0.075, 0.090 and 0.088 % | `make accept-acq` |
@@ -107,7 +107,7 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_acq_slot` | -65.2 | -6,218.7 | +21.3 | 0 | 7,062 | 4,909 | 16.1 % | Routed. Setup fails on 285 endpoints; the worst path runs from the `bit_count_i` input port through the end-of-Acquire compare to the `loop_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,305 ps |
 | `nrc_timing_loop` | | | | not routed | 38,973 (earlier RTL) | | | Not laid out in its current form. A run of an earlier version stopped in detailed route when the machine ran out of memory (+84.1 ps setup and +20.1 ps hold after the clock tree); its loop filter, which the refinement changed, is laid out alone (row below) |
 | `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
-| `nrc_acq_front` | -14.4 after global route | | +20.4 after global route | not routed | 99,067 | | 40 % | Placed, clock tree built and globally routed; detailed route not completed (about 18 GB in its first stage). The worst global-route path runs from the `room_plain_i` input port through the start enable to the correlator's lane phases, a path that in the whole design starts at a flop of the slot part |
+| `nrc_acq_front` | -14.4 after global route | | +20.4 after global route | not routed | 99,067 | | 40 % | Placed, clock tree built and globally routed; detailed route not completed (it outgrew the machine's 23 GB in its first stage). The worst global-route path runs from the `room_plain_i` input port through the start enable to the correlator's lane phases, a path that in the whole design starts at a flop of the slot part |
 | `nrc_regfile` | -297.7 | -8,326.7 | +35.6 | 0 | 42,700 | 10,946 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,052 ps |
 | `nrc_delay_line` | +56.9 | 0 | +26.3 | 0 | 7,050 | 1,918 | 44.6 % | Routed, met |
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
@@ -124,7 +124,7 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` passes on seeds 1 to 16 (16,000 sectors) and fails one sector in each of seeds 23 and 32 over seeds 17 to 32. Both are zone-0 sectors with one wrong NRZ bit (two data bits after the 1⊕D² postcoder) at a phase error of 0.002 and 0.022 bit, no slip and the mark found, and the floating-point receiver makes the same errors at the same bits on the same samples (`uc1_random +keep_going +float_check`). They are noise errors of the channel at 26 dB: over 30 million zone-0 bits at 26 dB the block makes 24 bit errors in 7 sectors and the floating-point receiver 60 to 78, so about one 1,000-sector run in 30 holds such a sector. Every written bit is delivered exactly once in all 32,000 sectors, and no timing failure is left (design notes, section Limits at 26 dB) |
+| Use case one acceptance | `make accept-uc1` passes on seeds 1 to 16 (16,000 sectors) and fails three sectors over seeds 17 to 48 (32,000). In seeds 23 and 32 a zone-0 sector has one wrong NRZ bit (two data bits after the 1⊕D² postcoder) at a phase error of 0.002 and 0.022 bit, no slip and the mark found, and the floating-point receiver makes the same errors at the same bits on the same samples (`uc1_random +keep_going +float_check`); these are noise errors of the channel at 26 dB (over 30 million zone-0 bits the block makes 24 bit errors in 7 sectors and the floating-point receiver 60 to 78). In seed 37 (sector 781, zone 1, 0.122 % fast, gate 5.1 bits late) the load left -0.073 % and -0.036 bit and its refinement, in the tail of the refined spread, -0.096 % and -0.088 bit; the phase then stays 0.10 to 0.13 bit late through Acquire, and two data bits (47 and 49) are wrong at -0.121 bit, which the floating-point receiver does not make. Every written bit is delivered exactly once in all 48,000 sectors (design notes, section Limits at 26 dB) |
 | 20 dB operation | With the closed loops at 20 dB the BER is 4.9 to 57 times the floating-point receiver's and the jitter 0.07 to 0.15 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and in zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value, so the phase walks through the bit cells in Track in some sectors even after a good load. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 119, 40 and 30 of 1,000 attempts fail in zones 0, 7 and 15, most after loads or refinements beyond the loop's 20 dB pull-in (the worst refined loads reach 0.14 to 0.18 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
@@ -134,7 +134,7 @@ The open items are the following.
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Twelve units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route needs about 18 GB, more than this machine had free beside the other runs, so its detailed route has not been completed. The timing loop is not laid out in its current form (its loop filter is), the acquisition unit whole and the equalizer are above what this machine routes, and the servo estimator and the interpolator were not run. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Twelve units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), the acquisition unit whole and the equalizer are above what this machine routes, and the servo estimator and the interpolator were not run. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
