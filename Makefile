@@ -33,7 +33,8 @@ space         := $(subst ,, )
 KNOWN_ISSUES  := dv/tests/known_issues.txt
 
 .PHONY: all ci lint test elab formal formal-compactor formal-nco formal-skid-order formal-skid \
-        formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet formal-equiv mutants \
+        formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet formal-equiv formal-mutants \
+        mutants \
         mutants-draw synth pnr pnr-report clean benches $(BENCHES) accept-ber accept-uc1 \
         coverage coverage-report
 
@@ -124,18 +125,20 @@ coverage-report:
 # Formal proofs
 # ------------------------------------------------------------------------------
 # Compactor bit conservation at two lanes, the NCO phase range and the skid
-# buffer's beat order and overflow rule. Then the mutant proofs: the skid
-# buffer, the LMS update stage and the servo estimator against rows 22, 41
-# and 40 by k-induction from reset, and the servo scale operands against
-# row 38.
+# buffer's beat order and overflow rule. The mutant proofs below them are run
+# by make mutants, each from the row that names it: the skid buffer, the LMS
+# update stage and the servo estimator against rows 22, 41 and 40 by
+# k-induction from reset, and the servo scale operands against row 38.
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
 GATE_MUTANT  := $(BUILD)/formal/gate_mutant
 DELAY_MUTANT := $(BUILD)/formal/delay_mutant
 SCALE_MUTANT := $(BUILD)/formal/scale_mutant
 
-formal: formal-compactor formal-nco formal-skid-order formal-skid formal-adapt formal-servo-gate \
-        formal-servo-scale formal-delay-quiet formal-equiv
+formal: formal-compactor formal-nco formal-skid-order
+
+formal-mutants: formal-skid formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet \
+                formal-equiv
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal

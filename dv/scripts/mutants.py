@@ -12,8 +12,11 @@ apply writes a copy of the tree with one row applied, for an equivalence proof.
 check lists the rows whose line is no longer in its file.
 run   applies each enabled row to a copy of the tree, builds the row's bench
       and runs its test. A failing test kills the mutant. A build error or a
-      wall-clock time-out is not a kill. The test output of each row is kept
-      in m<id>.log in the build folder.
+      wall-clock time-out is not a kill. A row whose bench is "formal" names a
+      make target that applies the row itself: it proves the row equivalent
+      when the note says "equivalent:", and otherwise it passes only when its
+      check fails on the mutant. The output of each row is kept in m<id>.log
+      in the build folder.
 """
 
 import argparse
@@ -236,7 +239,25 @@ def make_copy(row, work):
     return True
 
 
+def run_formal(row, build):
+    work = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"BUILD={work}", row["test"]],
+                                capture_output=True, text=True, timeout=2400)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode != 0:
+        return row, "check failed"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "proved" if "equivalent:" in row["note"] else "killed"
+
+
 def run_row(row, build, makefile_jobs):
+    if row["bench"] == "formal":
+        return run_formal(row, build)
     work = os.path.join(build, f"m{row['id']}")
     if not make_copy(row, work):
         return row, "line gone"
@@ -276,37 +297,43 @@ def run(args):
             enabled = {l.split("#")[0].strip() for l in handle if l.split("#")[0].strip()}
     if args.rows:
         rows = [r for r in rows if r["id"] in args.rows]
-    selected = [r for r in rows if r["unit"] in enabled and "equivalent:" not in r["note"]]
-    proved = [r for r in rows if r["unit"] in enabled and "equivalent:" in r["note"]]
-    skipped = len(rows) - len(selected) - len(proved)
-    for row in proved:
-        print(f"EQUIV    mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['note']})")
+    selected = [r for r in rows if r["unit"] in enabled]
+    skipped = len(rows) - len(selected)
     os.makedirs(args.build, exist_ok=True)
-    killed = survived = errors = waived = known = 0
+    counts = dict(killed=0, formal=0, proved=0, waived=0, known=0, survived=0, errors=0)
     # One make job a row and one row a job keep the cores busy through the
     # serial parts of each row, which are verilation, linking and the test.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome in pool.map(lambda r: run_row(r, os.path.abspath(args.build), 1), selected):
             tag = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
-            if outcome == "killed":
-                killed += 1
-                print(f"KILLED   {tag} by {row['test']}")
+            proof = "equivalent:" in row["note"]
+            if outcome == "proved" and proof:
+                counts["proved"] += 1
+                print(f"PROVED   {tag} by make {row['test']}")
+            elif outcome == "killed" and row["bench"] == "formal":
+                counts["formal"] += 1
+                print(f"KILLED   {tag} by make {row['test']}")
+            elif outcome == "killed":
+                counts["killed"] += 1
+                print(f"KILLED   {tag} by {row['bench']} {row['test']} {row['seed']}")
             elif outcome == "survived" and "known:" in row["note"]:
-                known += 1
+                counts["known"] += 1
                 print(f"KNOWN    {tag} ({row['note']})")
             elif outcome == "survived" and "waived:" in row["note"]:
-                waived += 1
+                counts["waived"] += 1
                 print(f"WAIVED   {tag} ({row['note']})")
             elif outcome == "survived":
-                survived += 1
+                counts["survived"] += 1
                 print(f"SURVIVED {tag}: '{row['old']}' -> '{row['new']}'")
             else:
-                errors += 1
+                counts["errors"] += 1
                 print(f"ERROR    {tag}: {outcome}")
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {known} known survivors, "
-          f"{len(proved)} proved equivalent, {errors} not run, "
+    print(f"mutants: {len(selected)} rows run, {counts['killed']} killed by tests, "
+          f"{counts['formal']} killed by formal checks, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['known']} known survivors, "
+          f"{counts['survived']} survived, {counts['errors']} not run or not proved, "
           f"{skipped} in units not yet enabled")
-    return 1 if (survived or errors or not selected) else 0
+    return 1 if (counts["survived"] or counts["errors"] or not selected) else 0
 
 
 def check(args):
