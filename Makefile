@@ -133,9 +133,10 @@ ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
 GATE_MUTANT  := $(BUILD)/formal/gate_mutant
 DELAY_MUTANT := $(BUILD)/formal/delay_mutant
 SCALE_MUTANT := $(BUILD)/formal/scale_mutant
+FRONT_MUTANT := $(BUILD)/formal/front_mutant
 
 formal: formal-compactor formal-nco formal-skid-order formal-skid formal-adapt formal-servo-gate \
-        formal-servo-scale formal-delay-quiet formal-equiv
+        formal-servo-scale formal-delay-quiet formal-zone-hold formal-equiv
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -164,6 +165,21 @@ formal-delay-quiet:
 	    $(DELAY_MUTANT)/rtl/frontend/nrc_delay_line.sv > $(BUILD)/formal/nrc_delay_line_mutant.sv
 	NRC_DELAY_MUTANT=$(abspath $(BUILD)/formal/nrc_delay_line_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/delay_quiet dv/formal/delay_quiet/delay_quiet.sby
+
+# Row 71 through the readers of the zone-change history only. The rest of
+# the front is the same in both copies, so equal readers leave it equal.
+# The recipe stops when the uses of zone_change_q in the front change in
+# number, because a new reader would be outside the miter.
+.PHONY: formal-zone-hold
+formal-zone-hold:
+	@mkdir -p $(BUILD)/formal
+	@test $$(grep -ow zone_change_q rtl/seq/nrc_acq_front.sv | wc -l) -eq 6 || \
+	    { echo "zone_change_q uses in nrc_acq_front.sv differ from the miter"; exit 1; }
+	$(PYTHON) dv/scripts/mutants.py apply 71 $(FRONT_MUTANT)
+	sed 's/^module nrc_acq_front$$/module nrc_acq_front_mutant/' \
+	    $(FRONT_MUTANT)/rtl/seq/nrc_acq_front.sv > $(BUILD)/formal/nrc_acq_front_mutant.sv
+	NRC_FRONT_MUTANT=$(abspath $(BUILD)/formal/nrc_acq_front_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/zone_hold dv/formal/zone_hold/zone_hold.sby
 
 formal-adapt:
 	@mkdir -p $(BUILD)/formal
