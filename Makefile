@@ -195,7 +195,7 @@ SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
 
 # Rows proved equal to the original by equivalence induction, each with its
 # module, its file and the sources it needs
-EQUIV_ROWS       := 44 49 58 61
+EQUIV_ROWS       := 44 49 56 58 61 64 66
 equiv_44_MODULE  := nrc_delay_line
 equiv_44_FILE    := rtl/frontend/nrc_delay_line.sv
 equiv_44_SOURCES := rtl/common/nrc_pkg.sv
@@ -214,27 +214,55 @@ equiv_61_FILE    := rtl/timing/nrc_nco.sv
 equiv_61_SOURCES := rtl/common/nrc_pkg.sv
 equiv_64_MODULE  := nrc_correlator
 equiv_64_FILE    := rtl/seq/nrc_correlator.sv
-equiv_64_SOURCES := rtl/common/nrc_pkg.sv rtl/common/nrc_cordic.sv rtl/seq/nrc_tone_table_pkg.sv
+equiv_64_SOURCES := rtl/common/nrc_pkg.sv rtl/common/nrc_fifo.sv rtl/common/nrc_cordic.sv \
+                    rtl/seq/nrc_tone_table_pkg.sv
+# Row 64 changes the saturation reference that only the assertions call. The
+# equivalence run compiles the assertions out, so the reference is compared
+# on its own by an sby check.
+equiv_64_CHECK   := dv/formal/correlator_compare/correlator_compare.sby
 equiv_66_MODULE  := nrc_acq_fit
 equiv_66_FILE    := rtl/seq/nrc_acq_fit.sv
 equiv_66_SOURCES := rtl/common/nrc_pkg.sv rtl/seq/nrc_acq_pkg.sv
 
-EQUIV_SCRIPT = read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) $(equiv_$*_FILE) \
+EQUIV_READ   = read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) $(equiv_$*_FILE) \
                    --top $(equiv_$*_MODULE); \
                read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) \
-                   $(BUILD)/formal/equiv_$*.sv --top $(equiv_$*_MODULE)_mutant; \
+                   $(BUILD)/formal/equiv_$*.sv --top $(equiv_$*_MODULE)_mutant
+
+EQUIV_SCRIPT = $(EQUIV_READ); \
                proc; memory -nomap; opt -full; async2sync; \
                equiv_make $(equiv_$*_MODULE) $(equiv_$*_MODULE)_mutant equiv; hierarchy -top equiv; \
                equiv_simple -seq 2; equiv_induct; equiv_status -assert
 
+# Large modules with multipliers, which SAT cannot pair cell by cell in
+# useful time. Their identical cells are merged by structure first, leaving
+# SAT the cells that differ. The cells on the mutated line stay out of the
+# merge, because a forward merge through them would pair a signal that
+# differs and leave an equivalence that can never be proved. ROMs are kept
+# as multiplexers since the SAT passes have no model of a memory.
+EQUIV_MERGED        := 56 64 66
+EQUIV_LINE           = $$(diff $(equiv_$*_FILE) $(BUILD)/formal/equiv_$*_tree/$(equiv_$*_FILE) | \
+                           sed -n 's/^\([0-9]*\)c.*/\1/p')
+EQUIV_MERGE_CELLS    = equiv/* equiv/a:src=*$(notdir $(equiv_$*_FILE)):$(EQUIV_LINE).* \
+                       equiv/a:src=*equiv_$*.sv:$(EQUIV_LINE).* %u %d
+EQUIV_MERGED_SCRIPT  = $(EQUIV_READ); \
+                       proc; memory -norom; opt -full; async2sync; \
+                       equiv_make $(equiv_$*_MODULE) $(equiv_$*_MODULE)_mutant equiv; \
+                       hierarchy -top equiv; equiv_struct -icells -fwd $(EQUIV_MERGE_CELLS); \
+                       equiv_simple; equiv_induct; equiv_status -assert
+
 formal-equiv: $(addprefix formal-equiv-,$(EQUIV_ROWS))
 
+# A row with a check file also runs that sby check on the mutant copy
 formal-equiv-%:
 	@mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/scripts/mutants.py apply $* $(BUILD)/formal/equiv_$*_tree
 	sed 's/^module $(equiv_$*_MODULE)$$/module $(equiv_$*_MODULE)_mutant/' \
 	    $(BUILD)/formal/equiv_$*_tree/$(equiv_$*_FILE) > $(BUILD)/formal/equiv_$*.sv
-	yosys -q -l $(BUILD)/formal/equiv_$*.log -p "$(EQUIV_SCRIPT)"
+	yosys -q -l $(BUILD)/formal/equiv_$*.log \
+	    -p "$(if $(filter $*,$(EQUIV_MERGED)),$(EQUIV_MERGED_SCRIPT),$(EQUIV_SCRIPT))"
+	$(if $(equiv_$*_CHECK),NRC_EQUIV_MUTANT=$(abspath $(BUILD)/formal/equiv_$*.sv) \
+	    sby -f -d $(BUILD)/formal/equiv_$*_check $(equiv_$*_CHECK))
 
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
