@@ -128,18 +128,21 @@ coverage-report:
 # buffer's beat order and overflow rule. The mutant proofs below them are run
 # by make mutants, each from the row that names it: the skid buffer, the LMS
 # update stage and the servo estimator against rows 22, 41 and 40 by
-# k-induction from reset, and the servo scale operands against row 38.
+# k-induction from reset, and the servo scale operands against row 38. The
+# slicer table check against rows 52 and 53 and the loop filter's clip flag
+# against row 59 are miters as well.
 SKID_MUTANT  := $(BUILD)/formal/skid_mutant
 ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
 GATE_MUTANT  := $(BUILD)/formal/gate_mutant
 DELAY_MUTANT := $(BUILD)/formal/delay_mutant
 SCALE_MUTANT := $(BUILD)/formal/scale_mutant
 FRONT_MUTANT := $(BUILD)/formal/front_mutant
+CLIP_MUTANT  := $(BUILD)/formal/clip_mutant
 
 formal: formal-compactor formal-nco formal-skid-order
 
 formal-mutants: formal-skid formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet \
-                formal-zone-hold formal-equiv
+                formal-zone-hold formal-equiv formal-slicer-table formal-prop-clip
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -281,6 +284,32 @@ formal-equiv-%:
 	    -p "$(if $(filter $*,$(EQUIV_MERGED)),$(EQUIV_MERGED_SCRIPT),$(EQUIV_SCRIPT))"
 	$(if $(equiv_$*_CHECK),NRC_EQUIV_MUTANT=$(abspath $(BUILD)/formal/equiv_$*.sv) \
 	    sby -f -d $(BUILD)/formal/equiv_$*_check $(equiv_$*_CHECK))
+
+# Rows 52 and 53 each get their own task of one miter. Row 52 needs the
+# unit of the specification, 1 to 31, and row 53 is proved for every unit.
+SLICER_TASK_52 := threshold
+SLICER_TASK_53 := level
+
+.PHONY: formal-slicer-table formal-prop-clip
+
+formal-slicer-table: formal-slicer-table-52 formal-slicer-table-53
+
+formal-slicer-table-%:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply $* $(BUILD)/formal/slicer_$*_tree
+	sed 's/^module nrc_slicer$$/module nrc_slicer_mutant/' \
+	    $(BUILD)/formal/slicer_$*_tree/rtl/timing/nrc_slicer.sv > $(BUILD)/formal/nrc_slicer_$*.sv
+	NRC_SLICER_MUTANT=$(abspath $(BUILD)/formal/nrc_slicer_$*.sv) \
+	    sby -f -d $(BUILD)/formal/slicer_table_$* dv/formal/slicer_table/slicer_table.sby \
+	    $(SLICER_TASK_$*)
+
+formal-prop-clip:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 59 $(CLIP_MUTANT)
+	sed 's/^module nrc_loop_filter$$/module nrc_loop_filter_mutant/' \
+	    $(CLIP_MUTANT)/rtl/timing/nrc_loop_filter.sv > $(BUILD)/formal/nrc_loop_filter_mutant.sv
+	NRC_CLIP_MUTANT=$(abspath $(BUILD)/formal/nrc_loop_filter_mutant.sv) \
+	    sby -f -d $(BUILD)/formal/prop_clip dv/formal/prop_clip/prop_clip.sby
 
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
