@@ -194,8 +194,8 @@ SCALE_ZERO    := read_slang -DSYNTHESIS -Irtl/common $(SCALE_SOURCES) \
                  equiv_simple -seq 2; equiv_induct; equiv_status -assert
 
 # Rows proved equal to the original by equivalence induction, each with its
-# module, its file and the sources it needs
-EQUIV_ROWS       := 44 49 58 61
+# module, its file and the sources it needs. Row 35 has a rule of its own.
+EQUIV_ROWS       := 35 44 49 58 61 69 72
 equiv_44_MODULE  := nrc_delay_line
 equiv_44_FILE    := rtl/frontend/nrc_delay_line.sv
 equiv_44_SOURCES := rtl/common/nrc_pkg.sv
@@ -218,12 +218,23 @@ equiv_64_SOURCES := rtl/common/nrc_pkg.sv rtl/common/nrc_cordic.sv rtl/seq/nrc_t
 equiv_66_MODULE  := nrc_acq_fit
 equiv_66_FILE    := rtl/seq/nrc_acq_fit.sv
 equiv_66_SOURCES := rtl/common/nrc_pkg.sv rtl/seq/nrc_acq_pkg.sv
+equiv_69_MODULE  := nrc_acq_slot
+equiv_69_FILE    := rtl/seq/nrc_acq_slot.sv
+equiv_69_SOURCES := rtl/common/nrc_pkg.sv rtl/seq/nrc_acq_pkg.sv
+equiv_69_UNMAP   := dffunmap;
+equiv_72_MODULE  := nrc_regfile
+equiv_72_FILE    := rtl/regs/nrc_regfile.sv
+equiv_72_SOURCES := rtl/common/nrc_pkg.sv rtl/regs/nrc_servo_regs.sv
+equiv_72_UNMAP   := dffunmap;
 
+# A row's UNMAP passes run before async2sync. With dffunmap every enable
+# becomes a hold mux fed from the named register output, which equiv_make
+# pairs, so equiv_simple settles the registers without a long induction.
 EQUIV_SCRIPT = read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) $(equiv_$*_FILE) \
                    --top $(equiv_$*_MODULE); \
                read_slang -DSYNTHESIS -Irtl/common $(equiv_$*_SOURCES) \
                    $(BUILD)/formal/equiv_$*.sv --top $(equiv_$*_MODULE)_mutant; \
-               proc; memory -nomap; opt -full; async2sync; \
+               proc; memory -nomap; opt -full; $(equiv_$*_UNMAP) async2sync; \
                equiv_make $(equiv_$*_MODULE) $(equiv_$*_MODULE)_mutant equiv; hierarchy -top equiv; \
                equiv_simple -seq 2; equiv_induct; equiv_status -assert
 
@@ -235,6 +246,27 @@ formal-equiv-%:
 	sed 's/^module $(equiv_$*_MODULE)$$/module $(equiv_$*_MODULE)_mutant/' \
 	    $(BUILD)/formal/equiv_$*_tree/$(equiv_$*_FILE) > $(BUILD)/formal/equiv_$*.sv
 	yosys -q -l $(BUILD)/formal/equiv_$*.log -p "$(EQUIV_SCRIPT)"
+
+# The CORDIC at the width of each instance in the design, through a wrapper
+# read once with the original and once with the renamed mutant
+CORDIC_SOURCES := rtl/common/nrc_pkg.sv rtl/servo/nrc_servo_pkg.sv
+CORDIC_WIDTHS  := dv/formal/cordic_equiv/nrc_cordic_widths.sv
+CORDIC_EQUIV    = read_slang -DSYNTHESIS -Irtl/common $(CORDIC_SOURCES) rtl/common/nrc_cordic.sv \
+                      $(CORDIC_WIDTHS) --top nrc_cordic_widths; \
+                  rename nrc_cordic_widths nrc_cordic_widths_gold; \
+                  read_slang -DSYNTHESIS -DNRC_CORDIC_MODULE=nrc_cordic_mutant -Irtl/common \
+                      $(CORDIC_SOURCES) $(BUILD)/formal/equiv_35.sv $(CORDIC_WIDTHS) \
+                      --top nrc_cordic_widths; \
+                  proc; memory -nomap; opt -full; dffunmap; async2sync; \
+                  equiv_make nrc_cordic_widths_gold nrc_cordic_widths equiv; hierarchy -top equiv; \
+                  equiv_simple -seq 2; equiv_induct; equiv_status -assert
+
+formal-equiv-35:
+	@mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/scripts/mutants.py apply 35 $(BUILD)/formal/equiv_35_tree
+	sed 's/^module nrc_cordic$$/module nrc_cordic_mutant/' \
+	    $(BUILD)/formal/equiv_35_tree/rtl/common/nrc_cordic.sv > $(BUILD)/formal/equiv_35.sv
+	yosys -q -l $(BUILD)/formal/equiv_35.log -p "$(CORDIC_EQUIV)"
 
 formal-servo-scale:
 	@mkdir -p $(BUILD)/formal
