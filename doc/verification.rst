@@ -223,6 +223,15 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
    * - Split sector ended in the wedge by a read-gate fall, or by a servo
        gate high until the read gate falls
      - ``tb_top split_edges``
+   * - Gate events long after the pad, with TREADY high and the reset
+       delays: the read gate held 100 to 500 words past the pad of whole
+       sectors (zones 0 and 15 and one low and one high zone), and split
+       sectors whose servo gate rises 100 to 500 words past the pad of the
+       first part, in zone 0 with every count of live lanes in the beat
+       before the wedge, in preset mode and with closed loops. Every bit is
+       held to the 64-word latency bound, every beat to the model, and the
+       packet's beats and last TKEEP to the stream rules
+     - ``tb_top gate_held_past_pad``
    * - Wedge between the last window of a start search and its timeout
        slot, 20 words long over PRE_TIMEOUT 8 to 17 and 1 to 3 words long,
        with the resume load, Acquire and Track read through STATUS

@@ -123,7 +123,15 @@ class nrc_scoreboard;
         if (check_latency) begin
           if (!latency_max.exists(zone) || latency > latency_max[zone]) latency_max[zone] = latency;
           if (latency > LatencyLimit + latency_allowance)
-            fail_test($sformatf("beat %0d lane %0d: latency %0d", beats_compared, lane, latency));
+            fail_test($sformatf(
+                      "beat %0d lane %0d (keep %02x last %0d, word %0d): latency %0d",
+                      beats_compared,
+                      lane,
+                      got.keep,
+                      got.last,
+                      got.word,
+                      latency
+                      ));
         end
       end
     end

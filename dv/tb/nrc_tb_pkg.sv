@@ -245,6 +245,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_restart.svh"
   `include "nrc_tests_order.svh"
   `include "nrc_tests_refine.svh"
+  `include "nrc_tests_hold.svh"
   `include "nrc_tests_ber.svh"
   `include "nrc_tests_regs.svh"
   `include "nrc_tests.svh"

@@ -1685,6 +1685,7 @@ function automatic nrc_test_base create_acq_test(string name);
       if (test == null) test = create_ber_test(name);
       if (test == null) test = create_restart_test(name);
       if (test == null) test = create_refine_test(name);
+      if (test == null) test = create_hold_test(name);
       return test;
     end
   endcase
