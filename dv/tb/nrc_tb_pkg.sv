@@ -248,6 +248,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_hold.svh"
   `include "nrc_tests_ber.svh"
   `include "nrc_tests_regs.svh"
+  `include "nrc_tests_limits.svh"
   `include "nrc_tests.svh"
 
 endpackage
