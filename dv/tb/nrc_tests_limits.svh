@@ -214,20 +214,25 @@ class nrc_test_split_limit extends nrc_acq_test;
   // ===========================================================================
   // Wedge with the read gate high after the pad
   // ===========================================================================
-  task run_wedge(int z, int unsigned split);
+  task run_wedge(int z, int unsigned split, bit lose_lock = 1'b0);
     nrc_sector_plan plan;
     nrc_load_t      found      [$];
     nrc_packet      packet;
     bit             two_parts;
     int             first_bits;
     int             beats;
+    int             locks;
     string          what;
 
     what = $sformatf("zone %0d, SPLIT_BITS %0d of %0d", z, split, SectorBits);
+    if (lose_lock) what = {what, ", lock lost"};
     select_zone(z, split, 1'b0);
+    if (lose_lock) env.reg_write(nrc_off_irq_status(), 32'h3F);
+    locks = env.model.lock_events.size();
     two_parts = splits(split);
     first_bits = two_parts ? split : SectorBits;
-    plan = loop_plan(ExpectGood, random_offset(0.002), gate_placement());
+    plan = loop_plan(lose_lock ? ExpectLossOfLock : ExpectGood, random_offset(0.002),
+                     gate_placement());
     plan.resync_offset = gate_placement();
     plan.writer = new_writer(first_bits);
     plan.resync = new_writer(SectorBits - first_bits);
@@ -246,6 +251,16 @@ class nrc_test_split_limit extends nrc_acq_test;
       fail_test($sformatf("%s: %0d beats, expected %0d", what, packet.beats, beats));
     check_vga_model(plan.gate_rise, plan.gate_end + 64, what);
     check_loop_registers(what);
+
+    // loss of lock against the model
+    locks = env.model.lock_events.size() - locks;
+    if (locks != (lose_lock ? 1 : 0))
+      fail_test($sformatf("%s: %0d loss-of-lock events in the model", what, locks));
+    if (lose_lock) begin
+      check_with_model(nrc_off_irq_status(), {"IRQ_STATUS ", what});
+      check_with_model(nrc_off_cause_count(CauseLossOfLock), {"CAUSE_COUNT5 ", what});
+      check_with_model(nrc_off_cause_count(CauseServoEarly), {"CAUSE_COUNT4 ", what});
+    end
     $display("split_limit: %s, %0d loads, %0d bits in %0d beats, wedge at words %0d to %0d", what,
              found.size(), packet.data.size(), packet.beats, plan.servo_rise, plan.servo_fall);
     env.model.word_log.delete();
@@ -377,6 +392,33 @@ class nrc_test_split_limit extends nrc_acq_test;
 endclass
 
 // =============================================================================
+// Loss of lock ahead of a wedge at the SPLIT_BITS limit
+// =============================================================================
+// The wedges of split_limit with LOCK_THRESH at 0, so that the first group
+// in Track declares loss of lock well before the pad. An attempt that
+// cannot split then pushes a start, a found event, the loss of lock and
+// its end at the servo rise, which are all four entries it has room for.
+class nrc_test_split_limit_lock extends nrc_test_split_limit;
+
+  virtual task body();
+    int zones[2] = '{3, Zones - 1};
+    setup_loops();
+    env.reg_write(nrc_off_agc_gain(), AgcGain);
+    lock_error_per_bit = 0.0;
+    fork
+      trace_vga();
+    join_none
+
+    foreach (zones[i]) begin
+      run_wedge(zones[i], SectorBits, 1'b1);
+      run_wedge(zones[i], SectorBits - 1, 1'b1);
+      run_wedge(zones[i], SectorBits + 1, 1'b1);
+    end
+  endtask
+
+endclass
+
+// =============================================================================
 // Restarts with an active word of the previous attempt still in the loop
 // =============================================================================
 // Two attempts on one long preamble, with two windows a search and the delay
@@ -427,9 +469,10 @@ endclass
 // Factory
 // =============================================================================
 function automatic nrc_test_base create_limit_test(string name);
-  nrc_test_freq_tol_edge  freq_tol_edge;
-  nrc_test_split_limit    split_limit;
-  nrc_test_restart_active restart_active;
+  nrc_test_freq_tol_edge    freq_tol_edge;
+  nrc_test_split_limit      split_limit;
+  nrc_test_split_limit_lock split_limit_lock;
+  nrc_test_restart_active   restart_active;
   case (name)
     "freq_tol_edge": begin
       freq_tol_edge = new();
@@ -438,6 +481,10 @@ function automatic nrc_test_base create_limit_test(string name);
     "split_limit": begin
       split_limit = new();
       return split_limit;
+    end
+    "split_limit_lock": begin
+      split_limit_lock = new();
+      return split_limit_lock;
     end
     "restart_active": begin
       restart_active = new();
