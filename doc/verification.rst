@@ -337,6 +337,19 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top lock_sum_target`` (largest word sum 124 in seeds 1 to 3,
        against a bound of 8 times 64 for any legal target, so
        ``LockSumSaturates_C`` is not hit)
+   * - Phase and gain terms of the target (1, 1, -1, 0) with U = 12,
+       whose levels hold no zero, through Acquire and Track in zones 0 and
+       15 and one drawn from 1 to 14, with the AGC on and TOLERANCE at
+       LENGTH: every data bit and equalized sample, ``vga_code_o`` on every
+       edge and the loop registers against the model
+     - ``tb_top odd_target_loop`` (taps in ``eq_odd_d20.txt``)
+   * - Flywheel step at both clamps with ZONE_STEP at 0x400000: B + (F >>>
+       8) a little below the clamp after sectors written 0.4 % fast, and F
+       at either limit after an integral gain of 255·2^16 on a preamble
+       loaded an eighth of a bit late or early, with NCO_STEP and FREQ_INT
+       against the model through idle stretches and, read back to back,
+       while the last saturating updates land after a gate fall
+     - ``tb_top flywheel_clamp``
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
        zones 15 and 8, load before preamble bit 120 at the top rate
      - ``tb_top gate_sweep``

@@ -28,6 +28,8 @@ EQ_SHIFT = 7
 TARGETS = {
     "pr4": (1, 0, -1, 0),
     "epr4": (1, 1, -1, -1),
+    # no zero level, for the loop terms of a target with odd levels
+    "odd": (1, 1, -1, 0),
 }
 
 

@@ -1189,6 +1189,7 @@ task automatic run_test(virtual nrc_tb_if vif);
   test = create_test(test_name);
   if (test == null) test = create_regs_test(test_name);
   if (test == null) test = create_order_test(test_name);
+  if (test == null) test = create_loop_test(test_name);
   if (test == null) fail_test("unknown test");
   test.run(vif);
 endtask

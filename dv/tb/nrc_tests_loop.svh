@@ -1959,3 +1959,395 @@ class nrc_test_lock_sum_target extends nrc_test_loop_saturation;
   endtask
 
 endclass
+
+// =============================================================================
+// Loop terms with a target of odd levels
+// =============================================================================
+// Coefficients whose sum is odd leave every level odd, so zero is never a
+// decision and a sample of zero still gives phase and gain terms. The taps
+// of eq_odd_d20.txt shape the channel toward 1 + D - D^2 only roughly,
+// because that target has no null at DC, and bit errors are expected.
+// TOLERANCE at LENGTH accepts a mark at the first index the window allows,
+// so every sector delivers all its data bits and their equalized samples to
+// the scoreboard whatever the detector decided, and LOCK_THRESH at its top
+// keeps every packet whole. AGC runs through every sector, so vga_code_o
+// carries the gain terms of every word to the port.
+class nrc_test_odd_target_loop extends nrc_loop_test;
+
+  localparam int AgcKg = 32;
+  localparam int AgcEg = 5;
+  localparam int SectorBits = 2048;
+
+  int sectors_run;
+
+  function logic [31:0] ctrl_with_agc();
+    return ctrl_word() | (32'd1 << nrc_ctrl_agc_en_shift());
+  endfunction
+
+  // Active words of the model log from entry first on, in one state
+  function int active_words(int first, int state);
+    int count = 0;
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      if (env.model.word_log[i].active && env.model.word_log[i].state == state) count++;
+    end
+    return count;
+  endfunction
+
+  task run_one(string what);
+    nrc_sector_plan plan;
+    nrc_load_t      found                             [$];
+    nrc_packet      packet;
+    int             first = env.model.word_log.size();
+    int             acquire;
+    int             track;
+    string          start;
+
+    plan = loop_plan(ExpectAny, random_offset(0.002), random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    schedule(plan);
+    finish_plans();
+
+    // every word's gain state and the registers at rest
+    check_vga_model(plan.gate_rise - 8, plan.gate_end, what);
+    check_loop_registers(what);
+
+    // the terms ran in both states and every data bit reached the scoreboard
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
+    acquire = active_words(first, StateAcquire);
+    track   = active_words(first, StateTrack);
+    packet  = env.scoreboard.packets[$];
+    if (acquire == 0 || track == 0)
+      fail_test($sformatf("%s: %0d active words in Acquire, %0d in Track", what, acquire, track));
+    if (packet.bad || packet.data.size() != sector_bits)
+      fail_test($sformatf(
+                "%s: %0d data bits, %s", what, packet.data.size(), cause_name(packet.cause)));
+    start = found[0].start_held ? "held" : "loaded the zone step";
+    $display("%s: start %s, %0d Acquire and %0d Track words, FREQ_INT %0d, VGA %0d", what, start,
+             acquire, track, env.model.freq_int(), env.model.vga_code());
+    env.model.word_log.delete();
+    sectors_run++;
+  endtask
+
+  // Two sectors per zone, the second one after a start that keeps B, F and A
+  task run_zone(int z);
+    string what = $sformatf("zone %0d", z);
+    env.wait_quiet();
+    select_loop_zone(z);
+    env.reg_write(nrc_off_lock_thresh(), 32'hFF_FFFF);
+    env.reg_write(nrc_off_ctrl(), ctrl_with_agc());
+    env.wait_words(8);
+    run_one({what, ", first sector"});
+    run_one({what, ", second sector"});
+  endtask
+
+  virtual task body();
+    int sum = 0;
+
+    setup_loops("eq_odd_d20.txt");
+    foreach (eq_case.target[i]) sum += eq_case.target[i];
+    if (sum % 2 == 0) fail_test("the target of eq_odd_d20.txt has a zero level");
+    sector_bits = SectorBits;
+    tolerance   = sync_length;
+    program_sync();
+    env.reg_write(nrc_off_agc_gain(),
+                  (AgcKg << nrc_agc_gain_kg_shift()) | (AgcEg << nrc_agc_gain_eg_shift()));
+    fork
+      trace_vga();
+    join_none
+
+    run_zone(0);
+    run_zone(15);
+    run_zone(nrc_random::range(1, 14));
+    $display("odd target: %0d sectors through Acquire and Track", sectors_run);
+  endtask
+
+endclass
+
+// =============================================================================
+// Flywheel step at the clamps
+// =============================================================================
+// ZONE_STEP and ZONE_TONE of the test zone are set for one sample per bit,
+// the lower clamp of the step, and the PR4 taps are used. The first part
+// writes its sectors 0.4 % faster than that, so the load measures a
+// negative offset and the loop holds F a little below zero, where it cannot
+// bring the step down any further.
+//
+// The later parts write a preamble of 512 bits and move the loaded phase by
+// an eighth of a bit through PHASE_ADJ, so every PR4 phase term of the
+// preamble has one sign. Acquire has only an integral gain of 255·2^16 and
+// saturates F within a word, and Track has no gain, so F stays at its
+// limit. A late phase drives F to its negative limit and leaves the
+// flywheel step at 0x400000, an early one drives it to its positive limit
+// and leaves it at 0x900000. Sectors whose read gate falls in Acquire make
+// the last saturating updates land in slots where the NCO flywheels.
+//
+// NCO_STEP and FREQ_INT are read against the model through long stretches
+// with the read gate low. Bits slip or sit off the bit centres in every
+// sector, so only agreement with the model is judged. +held_start reads one
+// more sector after the negative limit, whose start keeps B and F.
+class nrc_test_flywheel_clamp extends nrc_loop_test;
+
+  localparam real FastOffset = 0.004;
+  localparam int IdleReads = 8;
+  localparam int IdleGap = 40;
+  localparam int LateAdjust = 16'h0800;  // 1/32 cycle of the tone, 1/8 bit
+  localparam int EarlyAdjust = 16'hF800;
+  localparam int PreambleBits = 128;
+  localparam int LongPreamble = 512;
+  localparam int ExtremeExponent = 16;  // -16 in five bits
+  localparam int FreqLow = -32'sh8000_0000;
+  localparam int FreqHigh = 32'sh7FFF_FFFF;
+
+  // Acquire lengths: to the end of the long preamble, past the fall of a
+  // cut sector, and short of the first slot whose step follows F
+  localparam int PreambleAcquire = 128;
+  localparam int CutAcquire = 512;
+  localparam int ShortAcquire = 48;
+
+  // cut sectors, with the fall in bits after B and the reads around it
+  localparam int CutBits = 400;
+  localparam int ReadLeads = 16;
+  localparam int ReadSpan = 40;
+
+  int test_zone = 15;
+  int reads_checked;
+  bit reading;
+
+  // B + (F >>> 8) of the model, unclamped
+  function longint flywheel_sum();
+    return longint'(env.model.base) + (env.model.freq >>> 8);
+  endfunction
+
+  function int acquire_words(int first);
+    int count = 0;
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      if (env.model.word_log[i].active && env.model.word_log[i].state == StateAcquire) count++;
+    end
+    return count;
+  endfunction
+
+  function nrc_sector_plan new_sector(real offset, int unsigned preamble);
+    nrc_sector_plan plan = loop_plan(ExpectAny, offset, random_offset(8.0));
+    plan.writer = new_writer(sector_bits);
+    plan.writer.preamble_bits = preamble;
+    plan.writer.write_random(sector_bits);
+    return plan;
+  endfunction
+
+  // NCO_STEP and FREQ_INT through a stretch of idle words, with the
+  // flywheel step at the clamp the model gives
+  task check_idle(string what, int unsigned clamp);
+    longint sum = flywheel_sum();
+    bit     beyond = (clamp == StepMin) ? sum < StepMin : sum > StepMax;
+    if (!beyond || env.model.nco_step() != clamp)
+      fail_test($sformatf(
+                "%s: B + (F >>> 8) is %0d, the NCO runs at 0x%06x", what, sum, env.model.nco_step()
+                ));
+    for (int i = 0; i < IdleReads; i++) begin
+      env.wait_words(IdleGap);
+      check_with_model(nrc_off_nco_step(), {"NCO_STEP ", what});
+      check_with_model(nrc_off_freq_int(), {"FREQ_INT ", what});
+    end
+    $display("%s: F %0d, B + (F >>> 8) = %0d, NCO_STEP 0x%06x over %0d idle words", what,
+             env.model.freq, sum, env.model.nco_step(), IdleReads * IdleGap);
+  endtask
+
+  task run_one(nrc_sector_plan plan, string what, output nrc_load_t load, output int acquire);
+    nrc_load_t found                             [$];
+    int        first = env.model.word_log.size();
+
+    schedule(plan);
+    finish_plans();
+    loads_of(plan, found);
+    if (found.size() != 1) fail_test($sformatf("%s: %0d loads in the sector", what, found.size()));
+    load    = found[0];
+    acquire = acquire_words(first);
+    begin
+      string start = load.start_held ? "held" : "loaded the zone step";
+      string kind = load.held ? "held" : "measured";
+      $display("%s: start %s, load %s", what, start, kind);
+    end
+    check_loop_registers(what);
+    env.model.word_log.delete();
+  endtask
+
+  task acquire_setup(int unsigned bits, int unsigned adjust);
+    env.wait_quiet();
+    env.reg_write(nrc_off_acq_bits(), bits);
+    env.reg_write(nrc_off_phase_adj(), adjust);
+  endtask
+
+  // ===========================================================================
+  // Sum a little below the clamp
+  // ===========================================================================
+  task fast_sectors();
+    nrc_load_t load;
+    int        acquire;
+    run_one(new_sector(FastOffset, PreambleBits), "fast sector", load, acquire);
+    check_idle("fast sector", StepMin);
+    run_one(new_sector(FastOffset, PreambleBits), "fast sector after it", load, acquire);
+    check_idle("fast sector after it", StepMin);
+  endtask
+
+  // ===========================================================================
+  // Integrator at its limits
+  // ===========================================================================
+  task limit_setup();
+    env.wait_quiet();
+    zone_setup[test_zone].acq_kp = 0;
+    zone_setup[test_zone].acq_ep = 0;
+    zone_setup[test_zone].acq_ki = 255;
+    zone_setup[test_zone].acq_ei = ExtremeExponent;
+    zone_setup[test_zone].trk_kp = 0;
+    zone_setup[test_zone].trk_ep = 0;
+    zone_setup[test_zone].trk_ki = 0;
+    zone_setup[test_zone].trk_ei = 0;
+    zone_setup[test_zone].refine = 0;
+    write_zone_entry(test_zone);
+    window_high = window_high + LongPreamble - PreambleBits;
+    program_sync();
+  endtask
+
+  task limit_sector(string what, int limit, output nrc_load_t load);
+    int acquire;
+    run_one(new_sector(0.0, LongPreamble), what, load, acquire);
+    if (acquire == 0) fail_test($sformatf("%s: no active word in Acquire", what));
+    if (env.model.freq != limit)
+      fail_test(
+          $sformatf(
+          "%s: F is %0d after %0d Acquire words, not at its limit", what, env.model.freq, acquire));
+    check_idle(what, (limit == FreqLow) ? StepMin : StepMax);
+  endtask
+
+  // ===========================================================================
+  // NCO_STEP while the last updates land
+  // ===========================================================================
+  // The read gate falls inside the long preamble, while every Acquire word
+  // still pushes F below its limit, so the updates of the last nine active
+  // words land in slots where the NCO flywheels. NCO_STEP is read back to
+  // back from a start that moves by one word from sector to sector, and
+  // every value read must be a step the model used within the span of its
+  // access.
+  task read_steps(longint first, longint last, ref longint from[$], ref longint to[$],
+                  ref logic [31:0] values[$]);
+    while (env.word < first) env.wait_words(1);
+    while (env.word <= last) begin
+      logic   [31:0] data;
+      longint        start = env.word;
+      env.reg_read(nrc_off_nco_step(), data);
+      from.push_back(start);
+      to.push_back(env.word);
+      values.push_back(data);
+    end
+  endtask
+
+  task cut_sector(int lead, string what);
+    nrc_sector_plan        plan;
+    longint                from                              [$];
+    longint                to                                [$];
+    logic           [31:0] values                            [$];
+    int                    first = env.model.word_log.size();
+    int                    pushing = 0;
+    bit                    at_limit = 1'b0;
+
+    plan = new_sector(0.0, LongPreamble);
+    schedule(plan, CutBits);
+    reading = 1'b1;
+    fork
+      begin
+        read_steps(plan.gate_end - lead, plan.gate_end + ReadSpan, from, to, values);
+        reading = 1'b0;
+      end
+    join_none
+    finish_plans();
+    while (reading) env.wait_words(1);
+
+    // F at its limit before the fall, and nine active words push it further
+    for (int i = first; i < env.model.word_log.size(); i++) begin
+      nrc_word_obs_t entry = env.model.word_log[i];
+      if (entry.slot == plan.gate_end - 1) at_limit = entry.freq == FreqLow;
+      if (entry.slot < plan.gate_end - 9 || entry.slot >= plan.gate_end) continue;
+      if (entry.active && entry.state == StateAcquire && entry.phase_sum < 0) pushing++;
+    end
+    if (!at_limit || pushing != 9)
+      fail_test($sformatf(
+                "%s: F at its limit %0d, %0d of nine words push it below", what, at_limit, pushing
+                ));
+
+    foreach (values[k]) begin
+      bit    used = 1'b0;
+      string steps = "";
+      for (int i = first; i < env.model.word_log.size(); i++) begin
+        nrc_word_obs_t entry = env.model.word_log[i];
+        if (entry.slot < from[k] - 8 || entry.slot > to[k] + 2) continue;
+        if (entry.step == values[k][23:0]) used = 1'b1;
+        steps = {steps, $sformatf(" 0x%06x", entry.step)};
+      end
+      if (!used)
+        fail_test($sformatf(
+                  "%s: NCO_STEP read from word %0d to %0d is 0x%06x, the model used%s",
+                  what,
+                  from[k],
+                  to[k],
+                  values[k],
+                  steps
+                  ));
+      reads_checked++;
+    end
+    check_loop_registers(what);
+    env.model.word_log.delete();
+  endtask
+
+  virtual task body();
+    nrc_load_t load;
+
+    void'($value$plusargs("zone=%d", test_zone));
+    setup_loops("eq_pr4_d20.txt");
+    sector_bits = 2048;
+    program_sync();
+    zone_setup[test_zone].step     = StepMin;
+    zone_setup[test_zone].tone_inc = 1 << 22;
+    write_zone_entry(test_zone);
+    select_loop_zone(test_zone);
+    fast_sectors();
+
+    // cut sectors, each packet bad
+    limit_setup();
+    acquire_setup(CutAcquire, LateAdjust);
+    for (int lead = 0; lead < ReadLeads; lead++)
+      cut_sector(lead, $sformatf("cut sector, reads from %0d words before the fall", lead));
+    $display("flywheel clamp: %0d NCO_STEP reads while the last updates landed", reads_checked);
+
+    // positive limit, then the negative one
+    acquire_setup(ShortAcquire, EarlyAdjust);
+    limit_sector("early load", FreqHigh, load);
+    acquire_setup(PreambleAcquire, LateAdjust);
+    limit_sector("late load", FreqLow, load);
+
+    if ($test$plusargs("held_start")) begin
+      limit_sector("late load after a held start", FreqLow, load);
+      if (!load.start_held) fail_test("late load after a held start: the start did not hold");
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Selection
+// =============================================================================
+function automatic nrc_test_base create_loop_test(string name);
+  nrc_test_odd_target_loop odd_target_loop;
+  nrc_test_flywheel_clamp  flywheel_clamp;
+  case (name)
+    "odd_target_loop": begin
+      odd_target_loop = new();
+      return odd_target_loop;
+    end
+    "flywheel_clamp": begin
+      flywheel_clamp = new();
+      return flywheel_clamp;
+    end
+    default: return null;
+  endcase
+endfunction
