@@ -701,9 +701,9 @@ module nrc_acq_fit
     if (!rst_ni) begin
       step_q <= StepMin;
     end else if (!stage_2_q) begin
-      if (step_sum < StepSumWidth'(StepMin)) begin
+      if (step_sum < $signed(StepSumWidth'(StepMin))) begin
         step_q <= StepMin;
-      end else if (step_sum > StepSumWidth'(StepMax)) begin
+      end else if (step_sum > $signed(StepSumWidth'(StepMax))) begin
         step_q <= StepMax;
       end else begin
         step_q <= StepWidth'(step_sum);
