@@ -130,19 +130,22 @@ coverage-report:
 # update stage and the servo estimator against rows 22, 41 and 40 by
 # k-induction from reset, and the servo scale operands against row 38. The
 # slicer table check against rows 52 and 53 and the loop filter's clip flag
-# against row 59 are miters as well.
-SKID_MUTANT  := $(BUILD)/formal/skid_mutant
-ADAPT_MUTANT := $(BUILD)/formal/adapt_mutant
-GATE_MUTANT  := $(BUILD)/formal/gate_mutant
-DELAY_MUTANT := $(BUILD)/formal/delay_mutant
-SCALE_MUTANT := $(BUILD)/formal/scale_mutant
-FRONT_MUTANT := $(BUILD)/formal/front_mutant
-CLIP_MUTANT  := $(BUILD)/formal/clip_mutant
+# against row 59 are miters as well. The step clamps are checked against
+# 32-bit sums for every base step and integrator value.
+SKID_MUTANT     := $(BUILD)/formal/skid_mutant
+ADAPT_MUTANT    := $(BUILD)/formal/adapt_mutant
+GATE_MUTANT     := $(BUILD)/formal/gate_mutant
+DELAY_MUTANT    := $(BUILD)/formal/delay_mutant
+SCALE_MUTANT    := $(BUILD)/formal/scale_mutant
+FRONT_MUTANT    := $(BUILD)/formal/front_mutant
+CLIP_MUTANT     := $(BUILD)/formal/clip_mutant
+FLYWHEEL_MUTANT := $(BUILD)/formal/flywheel_mutant
 
-formal: formal-compactor formal-nco formal-skid-order
+formal: formal-compactor formal-nco formal-skid-order formal-step-clamp
 
 formal-mutants: formal-skid formal-adapt formal-servo-gate formal-servo-scale formal-delay-quiet \
-                formal-zone-hold formal-equiv formal-slicer-table formal-prop-clip
+                formal-zone-hold formal-equiv formal-slicer-table formal-prop-clip \
+                formal-flywheel-min
 
 formal-compactor:
 	@mkdir -p $(BUILD)/formal
@@ -301,7 +304,7 @@ formal-equiv-%:
 SLICER_TASK_52 := threshold
 SLICER_TASK_53 := level
 
-.PHONY: formal-slicer-table formal-prop-clip
+.PHONY: formal-slicer-table formal-prop-clip formal-flywheel-min formal-step-clamp
 
 formal-slicer-table: formal-slicer-table-52 formal-slicer-table-53
 
@@ -321,6 +324,33 @@ formal-prop-clip:
 	    $(CLIP_MUTANT)/rtl/timing/nrc_loop_filter.sv > $(BUILD)/formal/nrc_loop_filter_mutant.sv
 	NRC_CLIP_MUTANT=$(abspath $(BUILD)/formal/nrc_loop_filter_mutant.sv) \
 	    sby -f -d $(BUILD)/formal/prop_clip dv/formal/prop_clip/prop_clip.sby
+
+# Row 60 in two parts. Task miter compares the loop filters for a base step
+# of at most StepMax, and task base proves that bound on the output of the
+# acquisition machine. The recipe stops when the base step's path from that
+# output to the loop filter changes, because a new driver would be outside
+# the proof.
+FLYWHEEL_RUN = NRC_FLYWHEEL_MUTANT=$(abspath $(BUILD)/formal/nrc_loop_filter_flywheel.sv) \
+               sby -f -d $(BUILD)/formal/flywheel_min_$(1) dv/formal/flywheel_min/flywheel_min.sby $(1)
+
+formal-flywheel-min:
+	@mkdir -p $(BUILD)/formal
+	@test $$(grep -ow base_step rtl/nrc_top.sv | wc -l) -eq 3 && \
+	    grep -qE '^ *\.base_step_o +\(base_step\),$$' rtl/nrc_top.sv && \
+	    grep -qE '^ *\.base_step_i +\(base_step\),$$' rtl/nrc_top.sv && \
+	    test $$(grep -ow base_step_i rtl/timing/nrc_timing_loop.sv | wc -l) -eq 3 && \
+	    grep -qE '^ *\.base_step_i +\(base_step_i\),$$' rtl/timing/nrc_timing_loop.sv || \
+	    { echo "base step path to the loop filter differs from the proof"; exit 1; }
+	$(PYTHON) dv/scripts/mutants.py apply 60 $(FLYWHEEL_MUTANT)
+	sed 's/^module nrc_loop_filter$$/module nrc_loop_filter_mutant/' \
+	    $(FLYWHEEL_MUTANT)/rtl/timing/nrc_loop_filter.sv > $(BUILD)/formal/nrc_loop_filter_flywheel.sv
+	$(call FLYWHEEL_RUN,miter)
+	$(call FLYWHEEL_RUN,base)
+
+formal-step-clamp:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/step_clamp_filter dv/formal/step_clamp/step_clamp.sby filter
+	sby -f -d $(BUILD)/formal/step_clamp_load dv/formal/step_clamp/step_clamp.sby load
 
 # The CORDIC at the width of each instance in the design, through a wrapper
 # read once with the original and once with the renamed mutant
