@@ -901,6 +901,11 @@ measured on the shared development machine.
        beats are dropped and overflow ends written exactly as the output
        buffer rule allows
      - k-induction, depth 2, 23 s
+   * - ``formal-step-clamp``
+     - ``nrc_loop_filter``, ``nrc_acq_fit``
+     - The loop, kick, flywheel and load-word steps equal the clamp of their
+       sums formed at 32 bits, for every base step and integrator value
+     - k-induction, depth 1, 35 s
 
 The NCO proof assumes that the loop and flywheel steps lie in the clamp
 range of the loop filter, 0x400000 to 0x900000, and that a load phase is
@@ -928,40 +933,15 @@ attempts. For the induction the checker's bookkeeping is tied to the
 buffer's registers, and the followed beat to its queue entry. In ``tb_top``
 the checker follows every written beat in turn.
 
-The proofs that settle mutant rows are listed in the following table. Each
-takes its mutant from the table with ``mutants.py apply``, and section
-`Mutants`_ gives the argument of each.
+The step-clamp proof found that the load-word step compared a negative
+sum of the base step and the integrator as unsigned and clamped it to
+StepMax. ``tb_top flywheel_clamp`` with ``+held_start`` shows the same
+fault at the ports, and both pass on the fixed design. The step-clamp
+property has no simulation twin yet.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 55
-
-   * - Target
-     - Row
-     - Method
-   * - ``formal-skid``
-     - 22
-     - Miter of the skid buffers, k-induction at depth 4
-   * - ``formal-adapt``
-     - 41
-     - Miter of the LMS update stages, k-induction at depth 1
-   * - ``formal-servo-gate``
-     - 40
-     - Miter of the servo estimators behind the front end, k-induction at
-       depth 1
-   * - ``formal-servo-scale``
-     - 38
-     - Induction on the design, a failing bounded check on the mutant, and
-       ``equiv_induct`` with undefined bits read as zero
-   * - ``formal-delay-quiet``
-     - 43
-     - Miter of the delay lines, k-induction at depth 1
-   * - ``formal-equiv-44``, ``-49``, ``-58``, ``-61``
-     - 44, 49, 58, 61
-     - ``equiv_simple`` and ``equiv_induct`` against the original
-
-``make formal JOBS=3`` passed every proof in 7.9 minutes on the shared
-development machine, before the targets of rows 58 and 61 were added.
+The proofs that settle mutant rows are run by ``make mutants`` from the rows
+that name them, and section `Mutants`_ lists them. ``make formal`` runs the
+four proofs of the design above.
 
 Each proof was run once against a broken design or environment and did not
 pass. The NCO proof was run with the loop step allowed below 0x400000 and
@@ -1006,15 +986,60 @@ correlator and fit rows run ``tb_top loop_response``, and the slot rows
 ``tb_top loss_of_lock``. Rows 43, 44, 49, 52, 53, 55, 56, 58, 59, 61, 62,
 64, 66, 67, 69 and 70 were drawn with ``--limits``.
 
-A surviving row gets a new test or is proved equivalent, and at most two rows
-are waived, each with its reason in the table. A proved row carries
-``equivalent:`` in its note and is listed by ``make mutants`` but not run.
+A surviving row gets a new test or is proved equivalent by a tool, and at
+most two rows may be waived, each with its reason in the table. No row is
+waived at present.
 
-The outcome is given in the following table. Rows 1 to 51 were run by the
-whole CI run described in section `Coverage`_, before the merge, and rows 52
-to 70 after it with ``mutants.py run --rows``. Rows in files that the merge
-changed (the framer, the acquisition front end, the interpolator and the
-equalizer) have not been run again since.
+A row whose bench column is ``formal`` names a make target in its test
+column. The target applies the row to a copy with ``mutants.py apply`` and
+runs a proof or a check on it. When the row's note says ``equivalent:``,
+the target proves the mutant equal to the original and the row counts as
+proved only when the target exits 0, so a proof that fails, is undecided or
+runs out of time fails ``make mutants``. Any other formal row is killed when
+its target, which passes only when the check fails on the mutant, exits 0.
+``make mutants`` runs every row this way, test rows and proof rows side by
+side, and prints one line a row and the counts. ``make formal-mutants`` runs
+the proofs alone.
+
+The table kept its rows as drawn, with three kinds of change. When a file
+was split and a line moved unchanged, its row was pointed at the new file
+and line with the same old and new text (rows 2, 9, 13, 28 and 34, and the
+line numbers of later moves). Three rows were pointed at lines that had
+been rewritten, with the same operator at the same place in the
+expression: row 7 (the head select of the beat queue, which now forms the
+head index in the framer emitter), row 32 (the miss cause of the framer,
+which is now formed by a function in the packing stage) and row 44 (the
+delay clamp, which became a continuous assignment ahead of its register).
+Seven rows left the table when their lines were rewritten. Rows 5, 12, 16,
+17, 24 and 27 left in the framer and acquisition rewrite, and rows 31 to 36
+were then drawn as new rows, and row 2 left when the acquisition machine was
+split. Rows 5, 12, 24 and 27 had been killed and did not come back. Rows 2
+and 17 had been waived and row 16 proved, so each came back as an extra row
+with its original fault on the line that now does its job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Row
+     - Came back as
+     - Line that now does the job
+   * - 2
+     - 71
+     - Reset value of ``zone_change_q``, the registered zone-change history
+       that holds a start in ``nrc_acq_front``, in place of the reset value
+       of ``load_changed_q`` (zero to one)
+   * - 16
+     - 72
+     - The zone-step write in the zone-table write function of
+       ``nrc_regfile`` (``StepWidth-1`` to ``StepWidth+1``)
+   * - 17
+     - 73
+     - ``nco_clear`` in ``nrc_framer_pack``, the margin by which the NCO
+       count must lead the last bit of a packet (plus to minus)
+
+The outcome of the whole table is given in the following table. It was
+taken from ``make mutants`` in the CI run of section `Coverage`_.
 
 .. list-table::
    :header-rows: 1
@@ -1022,63 +1047,132 @@ equalizer) have not been run again since.
 
    * - Outcome
      - Rows
-   * - Killed
-     - 41, every one by a failing test or a firing assertion
+   * - Killed by a test or a firing assertion
+     - 46
+   * - Killed by a formal check
+     - 1 (row 38)
+   * - Proved equivalent by a tool
+     - 19 (rows 22, 35, 40, 41, 43, 44, 49, 52, 53, 56, 58, 59, 60, 61, 64,
+       66, 69, 71 and 72)
    * - Waived
-     - 1 (row 35), with its reason in the table
-   * - Proved equivalent
-     - 8 (rows 22, 40, 41, 43, 44, 49, 58 and 61)
-   * - Killed by a formal check alone
-     - 1 (row 38), marked known in the table
-   * - Survived, open
-     - 12 (rows 52, 53, 55, 56, 57, 59, 60, 64, 66, 67, 69 and 70)
-   * - Not built or timed out
+     - 0
+   * - Known survivors
+     - 0
+   * - Not built, not proved or timed out
      - 0
 
-Row 2 left the table after the merge because its line in the acquisition
-front end is gone. ``make mutants`` fails while rows survive.
+The proofs are listed in the following table. The times were measured on
+the shared development machine, each on one core.
 
-The open rows are the following. Rows 52 and 53 change only
-``table_sorted`` in the slicer, which feeds nothing but ``TableSorted_A``.
-Row 53 weakens that check. Row 52 asks for strictly rising thresholds, which
-hold for a unit U of 1 to 31 because each threshold is U times the sum of two
-strictly rising levels. A proof of both on the slicer alone did not close by
-k-induction at depth 4 within 10 minutes. Rows 56 and 64 move a clamp onto
-its limit value (LockMax in the lock detector, CleanMax in the correlator)
-and row 66 changes the weight table of the fit at a window count of two,
-which maps to two either way. Their equivalence runs (``formal-equiv-56``,
-``-64`` and ``-66``) had not finished. Row 59 widens ``prop_clipped`` in the
-loop filter, which feeds only ``PropHeldAtLimit_A`` and the cover point
-``PropSaturates_C``. A proportional term of exactly PropMax is held at
-PropMax, so that assertion still holds. Row 55 adds the terms of the first
-lane past the word's count to the timing-loop sums, which change nothing
-when that lane carries a zero sample.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
 
-Rows 57, 60, 67, 69 and 70 need new tests. Row 57 subtracts the gain terms
-in the gain-error sum, and ``loop_response`` does not see it. Row 60 adds a
-carry to the flywheel step while the frequency integrator sits at its lower
-limit, which no test reaches (``nrc_loop_filter.sv`` lines 97 to 100 are
-uncovered). Row 67 rejects a held frequency whose difference from the
-measurement equals FREQ_TOL << 8 exactly. Row 69 lets the slot logic use an
-event port one past the last, and row 70 allows a split at the last bit of
-the sector.
+   * - Target
+     - Rows
+     - Method
+   * - ``formal-skid``
+     - 22
+     - Miter of the skid buffers, k-induction at depth 4
+   * - ``formal-adapt``
+     - 41
+     - Miter of the LMS update stages, k-induction at depth 1
+   * - ``formal-servo-gate``
+     - 40
+     - Miter of the servo estimators behind the front end, k-induction at
+       depth 1
+   * - ``formal-servo-scale``
+     - 38 (kill)
+     - Induction on the design, a failing bounded check on the mutant, and
+       ``equiv_induct`` with undefined bits read as zero
+   * - ``formal-delay-quiet``
+     - 43
+     - Miter of the delay lines, k-induction at depth 1
+   * - ``formal-zone-hold``
+     - 71
+     - Miter of the acquisition fronts on the readers of the zone-change
+       history, k-induction at depth 4, 2 s
+   * - ``formal-slicer-table-52``, ``-53``
+     - 52, 53
+     - Miter of the slicers with identical cells merged, k-induction at
+       depth 1, under a minute each
+   * - ``formal-prop-clip``
+     - 59
+     - Miter of the loop filters, k-induction at depth 1, 14 s
+   * - ``formal-equiv-35``
+     - 35
+     - ``equiv_simple`` on a wrapper holding the CORDIC at the width of each
+       of its instances, 5 s
+   * - ``formal-equiv-44``, ``-49``, ``-58``, ``-61``, ``-69``, ``-72``
+     - 44, 49, 58, 61, 69, 72
+     - ``equiv_simple`` and ``equiv_induct`` against the original (rows 69
+       and 72 with flip-flop enables unmapped first), up to 90 s
+   * - ``formal-equiv-56``, ``-64``, ``-66``
+     - 56, 64, 66
+     - Identical cells merged by structure, except those of the mutated
+       line, then ``equiv_simple`` and ``equiv_induct``, up to 11 s. Row
+       64 adds an sby check of the assertion reference function
+   * - ``formal-flywheel-min``
+     - 60
+     - Miter of the loop filters under a base step of at most StepMax,
+       k-induction at depth 1, and an induction on the acquisition machine
+       that its base step never exceeds StepMax, 28 s
+
+Every proof recipe was also run once against a fault that is not
+equivalent, and did not pass: rows 57, 65 and 68 and edited copies for the
+merged recipe, row 51 for the plain one, a shift change in the negative
+branch for row 35, a shorter step field for row 72, a lock want without its
+close term for row 69, a set ``fields_seen_q`` reset for row 71, and a
+changed decision compare, threshold or clamp for the slicer and loop-filter
+miters. The row 60 miter fails with its base-step bound removed and with
+the carry moved to the upper flywheel line.
 
 Row 7 widens the select that forms the head index of the beat queue in the
 framer emitter. The queue still reads the right entry, because only the two
 low index bits address it, so the row is killed by the assertion that the
 head index stays below the queue depth. Rows 4 and 42 lie in the bookkeeping
 of assertions and are killed by the assertion they feed. Row 32 is killed by
-``tb_top sync_miss_late_fall``.
+``tb_top sync_miss_late_fall`` and row 57, which subtracts the gain terms
+of the gain-error sum, by ``tb_top loop_saturation``.
+
+Row 55 lets the timing-loop detectors take the lane after the last bit-rate
+sample of a word. With PR4 and EPR4 that lane holds a zero sample, which has
+a zero level and adds nothing. ``tb_top odd_target_loop`` reads sectors
+with the target (1, 1, -1, 0), whose levels are all odd, so the extra lane
+adds phase and gain terms that the delivered samples show against the
+model. Row 67 rejects a held frequency whose distance from the measurement
+equals FREQ_TOL << 8. ``tb_top freq_tol_edge`` reads one sector pair three
+times from reset on the same words, with FREQ_TOL at zero, at exactly the
+distance the model measured and one step below, for a distance of each
+sign. Row 70 lets an attempt whose SPLIT_BITS equals SECTOR_BITS take a
+servo-gate rise as a suspend. Its packet is bounded the same way, but the
+attempt then passes its end at the read-gate fall as one more event. With a
+loss of lock in Track that is a fifth event, above the four that the
+specification reserves for an attempt that cannot split, and
+``AttemptWithinBudget_A`` fires in ``tb_top split_limit_lock``. Row 73 makes
+the packing stage wait for the gate event before the beat at a split point
+leaves. ``tb_top gate_held_past_pad`` raises the servo gate of split sectors
+100 to 500 words after the first part's pad, and in zone 0 the beat of data
+bit SPLIT_BITS - 1 then misses the 64-word latency bound (66 words).
+
+Row 60 adds a carry to the flywheel step while the frequency integrator
+sits at its negative limit. ``tb_top flywheel_clamp`` runs that line, and
+the mutant still agrees with the model, because the base step B is at most
+StepMax, so B + HighMin + 1 is at most 0x100001 and the clamp gives StepMin
+with or without the carry. ``make formal-flywheel-min`` proves this in two
+parts: a miter of the two loop filters with the base step assumed at most
+StepMax, and an induction on the acquisition machine that its base step,
+which the top and the timing loop pass unchanged to the filter, never
+exceeds StepMax. Without the bound the two filters differ at a base step of
+0xC00000.
 
 Row 22 sets the reset value of ``delivered_q`` in the skid buffer, which no
 test can see at the ports. The flag is read only by a beat that finds the
 buffer dropping or full, and the first beat after a reset always finds it
 empty and writes the flag. ``make formal-skid`` proves that the original and
-mutated buffers give the same outputs from reset, with the mutant taken from
-the table. The miter closes by k-induction at depth 4, with every register
-other than ``delivered_q`` equal in the two copies, and ``delivered_q`` equal
-once a beat has been offered. The proof is unbounded and takes about a
-minute.
+mutated buffers give the same outputs from reset. The miter closes by
+k-induction at depth 4, with every register other than ``delivered_q`` equal
+in the two copies, and ``delivered_q`` equal once a beat has been offered.
 
 Row 41 lets the sign-valid flag of the LMS update stage rise on every word
 with samples, in adaptation or not. Outside adaptation the error signs are
@@ -1097,12 +1191,10 @@ Verilator reads it as zero, and slang rejects the select as out of range.
 undefined bit a free value in every cycle, the assertion that both scale
 halves are non-negative when the multiplier takes them is proved on the
 design by induction and fails on the mutant at step 7, the first result out
-of the CORDIC. The row is therefore a real fault and is killed by this
-check. With every undefined bit read as zero, ``equiv_induct`` proves the
-mutant equal to the original, which is why no Verilator test can kill it.
-The row carries ``known:`` in the table, so ``make mutants`` still runs it
-and reports it as a known survivor of ``tb_servo``. The same assertion
-(``ScaleHalvesNonNegative_A``) runs in every simulation.
+of the CORDIC. The row is therefore a real fault, and this check kills it.
+With every undefined bit read as zero, ``equiv_induct`` proves the mutant
+equal to the original, which is why no Verilator test can kill it. The same
+assertion (``ScaleHalvesNonNegative_A``) runs in every simulation.
 
 Row 40 sets the reset value of ``gate_q`` in the servo estimator, the
 previous servo gate from which a wedge start is found. In ``nrc_top`` the
@@ -1115,15 +1207,12 @@ the first cycle, with reset free afterwards, the wedge start and the samples
 and word control that feed the MAC agree in every cycle. The miter closes by
 k-induction at depth 1, with every window register equal in the two copies
 and the two ``gate_q`` allowed to differ only while the front-end gate is
-low. The proof takes under a minute.
-
-The MAC and the output stage are cut from the row 40 proof to keep their
+low. The MAC and the output stage are cut from this proof to keep their
 multipliers out of the induction. They are the same modules in both copies,
 share the reset and drive nothing back into the window logic, and the output
 stage reads only queue entries that were written, so equal inputs from reset
 give equal ports. Fed with a free sideband gate instead of the front-end
-register, the same miter fails at step 0, which is the only way
-``tb_servo`` could have killed the row.
+register, the same miter fails at step 0.
 
 Row 43 widens the loop that forms ``line_quiet`` in the delay line to one
 entry past the delay in use. The signal feeds only the assertion that a
@@ -1131,12 +1220,40 @@ delay change finds the line quiet, and a change needs 12 words with the read
 gate low, which are all the entries either loop reads.
 ``make formal-delay-quiet`` proves on a miter of the two delay lines, by
 k-induction at depth 1 from reset, that the outputs agree and that the
-mutant's check never fails. Rows 44, 49, 58 and 61 move a clamp limit onto
-the clamp value itself (a DELAY of 12 becomes 12, a burst value of 0 becomes
-0, a proportional term of PropMax becomes PropMax and a load step of StepMin
-becomes StepMin). ``make formal-equiv-44`` and the targets of the other rows
-prove each equal to the original with ``equiv_simple`` and ``equiv_induct``. The same recipe
-fails on row 51, which is not equivalent, with 87 unproven cells.
+mutant's check never fails. Rows 44, 49, 56, 58, 61 and 64 move a clamp
+limit onto the clamp value itself (a DELAY of 12, a burst value of 0, a lock
+sum of LockMax, a proportional term of PropMax, a load step of StepMin and
+a clean value of CleanMax each clamp to themselves). Row 64 lies in
+``sat_compare``, the reference that only the correlator's two saturation
+assertions call, so its target also proves that the function of both copies
+gives the same value for every input. Row 66 changes the constant weight
+table of the fit at a window count of two, which maps to two either way, and
+row 72 writes two more data bits into the 24-bit zone step, which the
+assignment drops.
 
-Rows 5, 12, 16, 17, 24 and 27 left the table because their lines were
-rewritten, and rows 31 to 36 were drawn in their place.
+Row 35 replaces an arithmetic shift by a logical one in the CORDIC branch
+taken when y is not negative, where both shifts agree. Row 69 lets the event
+packer of the slot logic fill a fourth port. A word wants a loss of lock
+only when it does not close the attempt, and every end closes it, so at most
+three of the four candidates are wanted and the guard never stops one.
+
+Rows 52 and 53 change only ``table_sorted`` in the slicer, which feeds
+nothing but ``TableSorted_A``, and the miter proves both that the outputs
+agree and that the mutant's check never fails. Row 53 weakens the check and
+is proved for every target and unit. Row 52 asks for strictly rising
+thresholds, which hold for a unit U of 1 to 31 because each threshold is U
+times the sum of two strictly rising levels. The proof assumes that range
+of the specification. A unit of 0 gives equal thresholds, which only the
+mutant's check rejects. Row 59 widens ``prop_clipped`` in the loop filter,
+which feeds only ``PropHeldAtLimit_A`` and the cover point
+``PropSaturates_C``. No gain scales a word sum to exactly PropMax, so the
+two flags agree in every cycle and the cover point is unchanged too.
+
+Row 71 sets the reset value of the zone-change history of the acquisition
+front to all ones. ``fields_seen_q`` is cleared by the same reset, so the
+first cycle out of reset counts as a change, and both readers of the
+history (the start hold and the zone-change term of the start-ready flag)
+are high until the original's history has shifted to the mutant's. The
+miter instantiates both whole fronts and proves that the two readers agree
+in every cycle. No other logic reads the register, and the recipe stops
+when the uses of ``zone_change_q`` in the front change in number.

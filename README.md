@@ -55,8 +55,8 @@ is not needed. CI installs ccache from Debian.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | Builds the benches and runs `dv/tests/tests.txt`. A failure listed in `dv/tests/known_issues.txt` is reported but does not fail the run when the test prints the failure text given in its line |
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
-| `make formal` | SymbiYosys proofs (compactor bit conservation, NCO phase range, skid beat order) and the equivalence proofs of mutant rows |
-| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make formal` | SymbiYosys proofs of the design (compactor bit conservation, NCO phase range, skid beat order, step clamps) |
+| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test, or the proof or formal check that the row names (`make formal-mutants` runs the proofs alone), and prints the counts |
 | `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 16 minutes on eight cores shared with layout and synthesis runs) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
@@ -86,7 +86,7 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 96.9 % of lines, 96.4 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
-| Mutants | every row killed or proved, at most two waived | 63 rows: 42 killed, 8 proved equivalent, 1 waived, 12 known survivors (11 of the new rows 52 to 70 and row 38, killed only by a formal check) | `make mutants`, `make formal` |
+| Mutants | every row killed or proved, at most two waived | 66 rows: 46 killed by tests, 1 killed by a formal check, 19 proved equivalent by a tool, none waived, no survivor | `make mutants` |
 | Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | +141.4 ps, no failing endpoint (worst in the servo estimator's CORDIC; the start path to the NCO +177.7 ps); the clock crossings meet by +853.8 ps and +2,221.8 ps against their one-period bounds | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
 | Cells, whole design | 145,000 to 160,000 (plan estimate) | 448,758 cells, 37,078 flops, 57,515 um2 | `make synth` |
@@ -115,7 +115,9 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_det_merge` | +70.7 | 0 | +36.7 | 0 | 27,885 | 8,437 | 44.0 % | Routed, met |
 | `nrc_loop_filter` (part of the timing loop) | +85.5 | 0 | +50.7 | 0 | 8,140 | 2,144 | 41.3 % | Routed, met |
 | `nrc_acq_fit` (part of the acquisition front) | -56.3 | -664.1 | +37.0 | 0 | 43,448 | 11,752 | 42.9 % | Routed. Setup fails on 16 endpoints, all from the `win_count_i` input port through the origin select to the `origin_o` output port (0.5 ns between the two port budgets); register-to-register paths meet by +481 ps |
-| `nrc_acq` whole, `nrc_equalizer`, `nrc_servo`, `nrc_interp` | | | | | | | | Not run |
+| `nrc_interp` | +190.9 | 0 | +30.9 | 0 | 25,788 | 7,192 | 40.8 % | Routed, met |
+| `nrc_servo` | +50.7 | 0 | +23.7 | 0 | 46,328 | 12,646 | 42.2 % | Routed, met |
+| `nrc_acq` whole, `nrc_equalizer` | | | | | | | | Not run |
 
 ## Known issues
 
@@ -132,9 +134,9 @@ The open items are the following.
 | Detector-gain table | The reset tracking sets and acquisition integral gains were derived from the detector gains in the design notes, which were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3) and gives other sets, which over `uc1_random` seeds 1 to 32 fail one sector more (a zone-3 noise error in Track) than the reset values (design notes, section Loop gains); the table and the reset sets have not been regenerated |
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
-| Mutants | Rows 52, 53, 55, 56, 59, 60, 64, 66, 67, 69 and 70 survive their tests and are listed as known survivors with their reasons in `dv/mutants/mutants.tsv`: 56, 64 and 66 are equal by reading but their equivalence runs did not finish, 52, 53 and 59 change only signals that feed assertions, and 55, 60, 67, 69 and 70 need directed tests that do not exist yet. Row 38 is killed only by the formal check `make formal-servo-scale`, because Verilator reads the out-of-range bit as zero. The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
+| Mutant draw | The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Twelve units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer and the APB bridge. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), the acquisition unit whole and the equalizer are above what this machine routes, and the servo estimator and the interpolator were not run. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
