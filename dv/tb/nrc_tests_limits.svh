@@ -191,9 +191,12 @@ class nrc_test_split_limit extends nrc_acq_test;
   localparam int TrainBursts = 3;
   localparam int BurstGap = 160;
 
-  // AGC with small decision-directed and tone gains, so that the code moves
-  // in every active word and every search window that hits
-  localparam logic [31:0] AgcGain = 32'h0403_0410;
+  // AGC with small decision-directed and tone gains, so that A moves in
+  // every active word and every search window that hits. The tone updates
+  // of a search land after its find, so all its windows correct one gain
+  // error and their sum must stay below it. KT 1 with ET 5 corrects about
+  // 0.14 of the error per window.
+  localparam logic [31:0] AgcGain = 32'h0501_0410;
 
   function bit splits(int unsigned split);
     return split > 0 && split < sector_bits;
@@ -237,6 +240,8 @@ class nrc_test_split_limit extends nrc_acq_test;
     plan.writer = new_writer(first_bits);
     plan.resync = new_writer(SectorBits - first_bits);
     schedule_split(plan, WedgeWords);
+    env.wait_packets(plans.size());
+    if (!lose_lock) void'(explain_attempt(plan, env.scoreboard.packets[$], what));
     finish_plans();
 
     loads_of(plan, found);

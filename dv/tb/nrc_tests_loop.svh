@@ -375,8 +375,8 @@ class nrc_loop_test extends nrc_test_base;
     return shift;
   endfunction
 
-  // Per word from the load on: state, mean phase error, step error and the
-  // phase-detector sum
+  // Per word from the load on: state, mean phase error, step error, the
+  // phase-detector sum and the VGA code
   function void trace_words(nrc_sector_plan plan, nrc_load_t load, int first_written,
                             const ref real errors[$]);
     int index = 0;
@@ -387,12 +387,13 @@ class nrc_loop_test extends nrc_test_base;
       if (entry.word < load.word || entry.word > plan.gate_end) continue;
       for (int k = 0; k < entry.count && index < errors.size(); k++) sum += errors[index++];
       step = real'(entry.step) / real'(1 << StepFrac);
-      $display("TRACE word %0d state %0d data bit %0d phase %.3f step %.4f %% freq %0d M %0d",
-               entry.word - load.word, entry.state,
-               first_written + index - entry.count - int'(plan.writer.data_start),
-               entry.count > 0 ? sum / entry.count : 0.0,
-               100.0 * (step - plan.samples_per_bit) / plan.samples_per_bit, entry.freq,
-               entry.phase_sum);
+      $display(
+          "TRACE word %0d state %0d data bit %0d phase %.3f step %.4f %% freq %0d M %0d VGA %0d",
+          entry.word - load.word, entry.state,
+          first_written + index - entry.count - int'(plan.writer.data_start),
+          entry.count > 0 ? sum / entry.count : 0.0,
+          100.0 * (step - plan.samples_per_bit) / plan.samples_per_bit, entry.freq,
+          entry.phase_sum, entry.vga);
     end
   endfunction
 
