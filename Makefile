@@ -95,7 +95,8 @@ COV_WAIVERS  := dv/tests/coverage_waivers.txt
 COV_BENCHES  := $(addprefix cov-,$(BENCHES))
 COV_FLAGS    := --coverage-line --coverage-user dv/tb/coverage.vlt
 COV_BINDS    := dv/formal/nco/nrc_nco_checker.sv dv/formal/skid/nrc_skid_checker.sv \
-                dv/formal/binds.sv
+                dv/formal/step_clamp/nrc_loop_step_checker.sv \
+                dv/formal/step_clamp/nrc_load_step_checker.sv dv/formal/binds.sv
 cov_tb_top_EXTRA := $(COV_BINDS)
 
 $(COV_BENCHES): cov-%:

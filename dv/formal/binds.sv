@@ -36,3 +36,25 @@ bind nrc_skid nrc_skid_checker u_skid_checker (
     .fill_i         (fill),
     .pick_i         (1'b1)
 );
+
+bind nrc_loop_filter nrc_loop_step_checker u_loop_step_checker (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .base_step_i    (base_step_i),
+    .kick_valid_i   (kick_valid_i),
+    .kick_drop_i    (kick_drop_i),
+    .kick_i         (kick_i),
+    .prop_i         (prop_q),
+    .step_i         (step_o),
+    .flywheel_step_i(flywheel_step_o),
+    .freq_i         (freq_o)
+);
+
+bind nrc_acq_fit nrc_load_step_checker u_load_step_checker (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .base_step_i(base_step_i),
+    .freq_i     (freq_i),
+    .stage_2_i  (stage_2_q),
+    .step_i     (step_o)
+);
