@@ -221,11 +221,21 @@ the word. The last words of one attempt therefore keep its gains even when
 the next attempt starts in another zone a few slots later, as it can when a
 shorter delay skips the read-gate fall.
 
+A start or resume raises ``entry_o`` of the slot part in the cycle of its
+slot. The loop filter then registers a zero integrator term in that cycle
+and the six after it, which are the e8 cycles of the seven words before the
+entry slot, so ``F`` holds from the entry until the attempt's own words are
+active. The gate sits at the e8 flops and adds nothing to the step path to
+the NCO.
+
 The required phase uses the live taps, the equalizer's ``tap_o`` that
 STATUS/EQ_TAPi reads back, because with adaptation on they differ from the
 written EQ_TAPi values. The target angle and the tap angle go through the
 correlator's CORDIC as two extra vectors, once per attempt, in cycles that
-carry no window vector.
+carry no window vector. Their angles can return after the next start of a
+restart, so the fit keeps the required phase of each attempt in one of two
+banks, taken in turn at the starts and filled in turn by the returning
+pairs of angles.
 
 The vector of a window that ends in word *E* enters the CORDIC in cycle
 ``c_E + 3`` and its result is ready in ``c_E + 9``. The fit drives the load
@@ -233,15 +243,19 @@ three cycles later, in the cycle of slot *E* + 12. It takes the base step
 ``B`` of the previous slot for the load step and the held test, which keeps
 the start decision of the current slot off that path. ``B`` changes only at
 a start or a load, and a load comes at least four slots after the start of
-its search, so the value is the same.
+its search, so the value is the same. The load step is registered from
+``B`` and ``F`` as they stand for the step of slot ``s_L - 2``, a cycle
+before the phase product needs it. ``F`` holds from the start or resume of
+the search to its load because of the entry hold of the loop filter, so
+that value is also the one of slot ``s_L``.
 
 The next search can be entered while windows of the previous one are still
 in the CORDIC, because a read gate that falls and rises again within a few
 words leaves the last window's result up to seven cycles after the entry.
 Such a result is judged against the run, window count, threshold and tone
 target of its own search, and the fit keeps the previous search's window
-count, zone step and required phase for eight cycles after the entry. The
-search part gives the fit the previous search's window size for the same
+count, zone step and required-phase bank for eight cycles after the entry.
+The search part gives the fit the previous search's window size for the same
 eight cycles. The correlator takes the reference phase of a window's load
 word in cycle ``c_E + 2`` and carries it with the vector, because an entry
 on word *E* + 2 restarts the reference from the next cycle on. Because

@@ -717,6 +717,14 @@ edge after the edge of its slot, and at edge ``w + 9 + D_u`` counted from the
 capture edge of word *w*. While the read gate is low or the servo gate is
 high the NCO flywheels at ``clamp(B + (F >>> 8))``.
 
+A start or resume in slot *s* takes the integrator terms of the words in
+slots *s* - 7 to *s* - 1 out of the loop, so ``F_{w+1} = F_w`` for those
+words even when they are active, and no word before the start or resume
+changes the ``F`` that it sets or keeps or the ``S`` of the load that
+follows. The proportional terms of those words still enter the steps of
+slots *s* + 2 to *s* + 8, and their decision-directed updates of ``A``
+still land after a start's load of ``A`` (section `Gain loop`_).
+
 Gain loop
 ---------
 
@@ -857,10 +865,11 @@ The phase is always loaded. The required tone phase at a sampling instant is
    He = (g0 - g2 + g4 - g6 + g8) - i·(g1 - g3 + g5 - g7 + g9)
 
 with both angles from the CORDIC, computed from the target and from the
-taps in use at the start, which are the live taps as they stand after the
-capture edge of the start word. The CORDIC takes ``4096·Ht`` and ``256·He``, because the
-vectors are small integers and the iteration would otherwise lose their
-angle to rounding. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
+taps in use at the start of the load's own attempt, also when the next
+attempt has already started. These are the live taps as they stand after
+the capture edge of the start word. The CORDIC takes ``4096·Ht`` and
+``256·He``, because the vectors are small integers and the iteration would
+otherwise lose their angle to rounding. With ``D = (phi_req - psi_L - theta_L[23:8]) mod 2^16``, where
 ``theta_L`` is the reference phase at ``n_L`` of the search that found, also
 when the next search has already begun, and ``rho = (4·D) mod 2^16``
 (UQ0.16 of a bit), the load word uses

@@ -314,6 +314,13 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        zones 0 and 15
      - ``tb_top gate_restart_sweep`` (``+restart_part=pairs``, ``second``,
        ``zone`` or ``race`` runs one part)
+   * - Two attempts on one zone-15 preamble at DELAY 12 and WIN_COUNT 2,
+       each loading in its fifth word, with seven-word gates 8 or 12 words
+       apart so that the last word of the first is still active at the
+       second start, PRESET_ON_READ and AGC on: every packet,
+       ``vga_code_o`` on every edge, FREQ_INT, NCO_STEP and LOAD_PHASE
+       against the model
+     - ``tb_top restart_active`` (``+restart_spacing=N``)
    * - Start hold after one write of CTRL.ZONE, of a field of the selected
        zone, of PHASE_PRESET, of SECTOR_BITS or of SPLIT_BITS, its access
        started from 14 words before to 2 words after the read-gate rise with

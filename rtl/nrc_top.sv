@@ -193,6 +193,7 @@ module nrc_top
   logic                           kick_valid;
   logic signed [   KickWidth-1:0] kick;
   logic                           kick_drop;
+  logic                           loop_entry;
   loop_gain_t                     acq_gain;
   loop_gain_t                     trk_gain;
   logic                           lock_valid;
@@ -242,6 +243,7 @@ module nrc_top
       .kick_valid_o    (kick_valid),
       .kick_o          (kick),
       .kick_drop_o     (kick_drop),
+      .entry_o         (loop_entry),
       .acq_gain_o      (acq_gain),
       .trk_gain_o      (trk_gain),
       .vga_load_o      (vga_load),
@@ -323,6 +325,7 @@ module nrc_top
       .kick_valid_i    (kick_valid),
       .kick_i          (kick),
       .kick_drop_i     (kick_drop),
+      .entry_i         (loop_entry),
       .step_o          (loop_step),
       .flywheel_step_o (flywheel_step),
       .freq_o          (loop_freq),

@@ -297,6 +297,7 @@ class nrc_model;
   int unsigned             base_next;
   bit                      freq_set_pending;
   longint                  freq_next;
+  longint                  entry_slots     [$];
 
   // load
   longint                  acquire_slot;
@@ -500,6 +501,7 @@ class nrc_model;
     base_pending = 0;
     freq_set_pending = 0;
     freq_next = 0;
+    entry_slots.delete();
     acquire_slot = -1;
     last_load_held = 0;
     last_load_refined = 0;
@@ -1378,7 +1380,8 @@ class nrc_model;
     advance_nco();
 
     // integrator and base step seen by the next slot
-    freq = nrc_sat(freq + word_integ[slot_of(t-LoopDelay+1)], 32);
+    if (!entry_after(t - LoopDelay + 1, t))
+      freq = nrc_sat(freq + word_integ[slot_of(t-LoopDelay+1)], 32);
     if (freq_set_pending) freq = freq_next;
     freq_set_pending = 0;
     if (base_pending) base = base_next;
@@ -1387,6 +1390,15 @@ class nrc_model;
     // slot t - 1 now has its look-ahead word
     if (t > 0) interpolate_held(t - 1);
     if (log_words) log_word(t, v, first, read_gate, servo_gate, slot_start_phase);
+  endfunction
+
+  // A start or resume in slot e drops the integrator terms of the words in
+  // slots e - 7 to e - 1, whose updates would land after it.
+  function bit entry_after(longint word_slot, longint t);
+    foreach (entry_slots[i]) begin
+      if (entry_slots[i] > word_slot && entry_slots[i] < t) return 1;
+    end
+    return 0;
   endfunction
 
   // Gate events of a slot go first, then a start, then a preamble result. An
@@ -1399,6 +1411,7 @@ class nrc_model;
 
     preset_load = 0;
     loop_load   = 0;
+    while (entry_slots.size() > 0 && entry_slots[0] < t - LoopDelay) void'(entry_slots.pop_front());
     foreach (slot_events[i]) begin
       if (slot_events[i].slot <= t) due.push_back(slot_events[i]);
       else kept.push_back(slot_events[i]);
@@ -1417,6 +1430,7 @@ class nrc_model;
         end
         default: begin
           current.resume = first;
+          entry_slots.push_back(t);
           if (e.preset) begin
             current.found[1] = first;
             acq_state = StatePreset;
@@ -1427,7 +1441,9 @@ class nrc_model;
       endcase
     end
     foreach (due[i]) begin
-      if (due[i].kind == SlotStart) preset_load = start_attempt(due[i], first);
+      if (due[i].kind != SlotStart) continue;
+      entry_slots.push_back(t);
+      preset_load = start_attempt(due[i], first);
     end
     foreach (due[i]) begin
       nrc_slot_event e = due[i];

@@ -3179,6 +3179,7 @@ module tb_model;
     longint first_wrong = -1;
     int terms_a = 0;
     int terms_b = 0;
+    int dropped = 0;
 
     start_medium();
     setup_loop(0, 0, 3, hit_threshold(16), acq[0], trk[0], delay_words);
@@ -3237,6 +3238,11 @@ module tb_model;
       nrc_word_obs_t entry = model.word_log[t];
       longint        integral = loop_term(t - 8, acq[zone_f], trk[zone_f], 1);
       longint        step = base + (model.word_log[t-1].freq >>> 8);
+      // the start drops the integrator terms of the seven words before its slot
+      if (t - 8 > slot_b - 8 && t - 8 < slot_b && integral != 0) begin
+        integral = 0;
+        dropped++;
+      end
       if (entry.read_gate && !entry.servo_gate)
         step += loop_term(t - 9, acq[zone_p], trk[zone_p], 0);
       if (step < StepMin) step = StepMin;
@@ -3261,6 +3267,7 @@ module tb_model;
           ));
     check(terms_a > 20 && terms_b > 20, $sformatf(
           "latched zone: %0d and %0d integral terms after the zone writes", terms_a, terms_b));
+    check(dropped > 0, "latched zone: no active word of sector A lands after the start of B");
   endtask
 
   // ===========================================================================

@@ -382,9 +382,9 @@ endclass
 // Two attempts on one long preamble, with two windows a search and the delay
 // line at 12 words, so that each attempt loads in its fifth word. The first
 // gate stays high for seven words, which leaves its seventh word active in
-// Acquire when the second attempt starts, and the updates of F and A from
-// that word land after the second start. The gates are +restart_spacing
-// words apart (8 unless given).
+// Acquire when the second attempt starts. The update of A from that word
+// lands after the second start, and its update of F is dropped there. The
+// gates are +restart_spacing words apart (8 unless given).
 class nrc_test_restart_active extends nrc_test_split_limit;
 
   localparam logic [31:0] DirectedGain = 32'h0000_0410;

@@ -41,6 +41,7 @@ module nrc_acq
     output logic                           kick_valid_o,
     output logic signed [   KickWidth-1:0] kick_o,
     output logic                           kick_drop_o,
+    output logic                           entry_o,
     output loop_gain_t                     acq_gain_o,
     output loop_gain_t                     trk_gain_o,
     // gain
@@ -143,6 +144,7 @@ module nrc_acq
       .kick_valid_o    (kick_valid_o),
       .kick_o          (kick_o),
       .kick_drop_o     (kick_drop_o),
+      .entry_o         (entry_o),
       .acq_gain_o      (acq_gain_o),
       .trk_gain_o      (trk_gain_o),
       .lock_valid_i    (lock_valid_i),

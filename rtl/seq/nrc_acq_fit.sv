@@ -186,9 +186,12 @@ module nrc_acq_fit
   // Required tone phase
   // ===========================================================================
   // Target and tap angles go through the correlator's CORDIC once per
-  // attempt, target first.
-  target_coef_t                   coef_q            [   4];
-  tap_t                           taps_q            [Taps];
+  // attempt, target first. A restart can begin eight words after a start,
+  // before the angles of that start are back, so each attempt keeps its own
+  // required phase in one of two banks, taken in turn. The angles return in
+  // request order, two to an attempt, so they fill the banks in turn too.
+  target_coef_t                   coef_q          [   4];
+  tap_t                           taps_q          [Taps];
   logic                           capture_q;
   logic         [            1:0] requests_q;
   logic                           second_result_q;
@@ -201,8 +204,11 @@ module nrc_acq_fit
   logic signed  [TargetWidth-1:0] target_re;
   logic signed  [TargetWidth-1:0] target_im;
   angle_t                         target_angle_q;
-  angle_t                         phase_base_q;
-  angle_t                         phase_base_prev_q;
+  angle_t                         phase_base_q    [   2];
+  logic                           bank_q;
+  logic                           drain_bank_q;
+  logic                           result_bank_q;
+  logic                           req_bank;
   angle_t                         phase_req_q;
 
   // Ht = (f0 - f2) - i(f1 - f3), He = (g0 - g2 + g4 - g6 + g8) - i(g1 - g3 + g5 - g7 + g9)
@@ -215,17 +221,19 @@ module nrc_acq_fit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q         <= 1'b0;
-      requests_q        <= '0;
-      second_result_q   <= 1'b0;
-      target_x_q        <= '0;
-      target_y_q        <= '0;
-      taps_x_q          <= '0;
-      taps_y_q          <= '0;
-      target_angle_q    <= '0;
-      phase_base_q      <= '0;
-      phase_base_prev_q <= '0;
-      phase_req_q       <= '0;
+      capture_q       <= 1'b0;
+      requests_q      <= '0;
+      second_result_q <= 1'b0;
+      target_x_q      <= '0;
+      target_y_q      <= '0;
+      taps_x_q        <= '0;
+      taps_y_q        <= '0;
+      target_angle_q  <= '0;
+      phase_base_q    <= '{default: '0};
+      bank_q          <= 1'b0;
+      drain_bank_q    <= 1'b0;
+      result_bank_q   <= 1'b1;
+      phase_req_q     <= '0;
       for (int i = 0; i < 4; i++) begin
         coef_q[i] <= '0;
       end
@@ -249,8 +257,7 @@ module nrc_acq_fit
       taps_y_q   <= -(MagWidth'(odd_taps) <<< TapScale);
 
       if (capture_q) begin
-        requests_q      <= 2'd2;
-        second_result_q <= 1'b0;
+        requests_q <= 2'd2;
       end else if (aux_valid_o && aux_ready_i) begin
         requests_q <= requests_q - 2'd1;
       end
@@ -258,18 +265,25 @@ module nrc_acq_fit
       if (aux_result_i) begin
         second_result_q <= !second_result_q;
         if (second_result_q) begin
-          phase_base_q <= target_angle_q - angle_i - EighthTurn;
+          phase_base_q[result_bank_q] <= target_angle_q - angle_i - EighthTurn;
+          result_bank_q               <= !result_bank_q;
         end else begin
           target_angle_q <= angle_i;
         end
       end
-      if (entry_i) begin
-        phase_base_prev_q <= phase_base_q;
+
+      // a start moves to the other bank, and the search it drains keeps its own
+      if (start_i) begin
+        bank_q <= !bank_q;
       end
-      phase_req_q <= (draining ? phase_base_prev_q : phase_base_q) + phase_adj_i;
+      if (entry_i) begin
+        drain_bank_q <= bank_q;
+      end
+      phase_req_q <= phase_base_q[req_bank] + phase_adj_i;
     end
   end
 
+  assign req_bank    = draining ? drain_bank_q : bank_q;
   assign aux_valid_o = (requests_q != '0);
   assign aux_x_o     = (requests_q == 2'd2) ? target_x_q : taps_x_q;
   assign aux_y_o     = (requests_q == 2'd2) ? target_y_q : taps_y_q;
@@ -856,6 +870,8 @@ module nrc_acq_fit
   `NRC_ASSERT(StepSettledForLoad_A, load_o |-> $stable(step_o))
   `NRC_ASSERT(SumsReadyForNextWindow_A, !(window_valid_i && diff_valid_q))
   `NRC_ASSERT(AuxRequestsBounded_A, requests_q <= 2'd2)
+  `NRC_ASSERT(AuxRequestsSentBeforeCapture_A, !capture_q || (requests_q == '0))
+  `NRC_COVER(AnglesAfterNextStart_C, aux_result_i && second_result_q && (result_bank_q != bank_q))
   `NRC_ASSERT(FitsTwoWindows_A, fitted >= WinCountWidth'(2))
   `NRC_ASSERT(LeadTestBeforeLastWindow_A, !(test_q && window_valid_i))
   `NRC_ASSERT(DropOnlyFromRun_A, !drop_lead || (windows >= WinCountWidth'(3)))

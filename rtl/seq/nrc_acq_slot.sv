@@ -48,6 +48,8 @@ module nrc_acq_slot
     output logic                              kick_valid_o,
     output logic signed [      KickWidth-1:0] kick_o,
     output logic                              kick_drop_o,
+    // start or resume in this slot
+    output logic                              entry_o,
     // gain sets of the word whose sum reaches the loop filter
     output loop_gain_t                        acq_gain_o,
     output loop_gain_t                        trk_gain_o,
@@ -322,6 +324,7 @@ module nrc_acq_slot
   assign freq_clear_o = (begin_attempt && tag_i.fresh) || (find_load && !held_load) || refine_apply;
   assign freq_add_valid_o = (find_load && !held_load) || refine_apply;
   assign freq_add_o = kick_taken_q ? fit_i.refine_freq : fit_i.freq;
+  assign entry_o = begin_attempt || resume;
 
   always_comb begin
     base_step_o = base_q;

@@ -26,6 +26,8 @@ module nrc_loop_filter
     input  logic                        kick_valid_i,
     input  logic signed [KickWidth-1:0] kick_i,
     input  logic                        kick_drop_i,
+    // start or resume in the current slot
+    input  logic                        entry_i,
     // step of the next word in read, its flywheel step outside, integrator
     output logic        [StepWidth-1:0] step_o,
     output logic        [StepWidth-1:0] flywheel_step_o,
@@ -103,13 +105,35 @@ module nrc_loop_filter
   assign prop_d        = saturate_prop(prop_scaled);
   assign integ_d       = saturate_freq(integ_scaled);
 
+  // A start or resume in slot s drops the integrator terms of the words in
+  // slots s - 7 to s - 1 that are still in the pipeline, so that an attempt
+  // begins from the F it set or kept. The term of slot s - 7 is registered
+  // in the entry cycle and the other six in the cycles after.
+  localparam int unsigned HoldWords = 6;
+  localparam int unsigned HoldWidth = $clog2(HoldWords + 1);
+
+  logic [HoldWidth-1:0] hold_count_q;
+  logic                 integ_hold;
+
+  assign integ_hold = entry_i || (hold_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (entry_i) begin
+      hold_count_q <= HoldWidth'(HoldWords);
+    end else if (hold_count_q != '0) begin
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prop_q  <= '0;
       integ_q <= '0;
     end else if (active_i) begin
       prop_q  <= prop_d;
-      integ_q <= integ_d;
+      integ_q <= integ_hold ? '0 : integ_d;
     end else begin
       prop_q  <= '0;
       integ_q <= '0;
@@ -354,6 +378,8 @@ module nrc_loop_filter
   `NRC_ASSERT(SplitStepMatchesSum_A, step_d == clamp_step(
               base_only + (kick_drop_i ? prop_plain : prop_term) + freq_high))
   `NRC_ASSERT(SplitFlywheelMatchesSum_A, flywheel_d == clamp_step(base_only + freq_high))
+  `NRC_ASSERT(NoTermInEntryHold_A, integ_hold |=> integ_q == '0)
+  `NRC_COVER(EntryDropsTerm_C, integ_hold && active_i && (integ_d != '0))
   `NRC_ASSERT(ClearTakesLoad_A, freq_clear_i |-> freq_d == (freq_add_valid_i ? freq_add_i : '0))
   `NRC_ASSUME(LoadWithClear_M, !freq_add_valid_i || freq_clear_i)
 

@@ -27,6 +27,8 @@ module nrc_timing_loop
     input  logic                           kick_valid_i,
     input  logic signed [   KickWidth-1:0] kick_i,
     input  logic                           kick_drop_i,
+    // start or resume in the current slot
+    input  logic                           entry_i,
     // NCO step and integrator
     output logic        [   StepWidth-1:0] step_o,
     output logic        [   StepWidth-1:0] flywheel_step_o,
@@ -197,6 +199,7 @@ module nrc_timing_loop
       .kick_valid_i    (kick_valid_i),
       .kick_i          (kick_i),
       .kick_drop_i     (kick_drop_i),
+      .entry_i         (entry_i),
       .step_o          (step_o),
       .flywheel_step_o (flywheel_step_o),
       .freq_o          (freq_o)
