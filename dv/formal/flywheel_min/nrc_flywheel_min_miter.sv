@@ -19,7 +19,8 @@ module nrc_flywheel_min_miter
     input logic signed [FreqWidth-1:0] freq_add_i,
     input logic                        kick_valid_i,
     input logic signed [KickWidth-1:0] kick_i,
-    input logic                        kick_drop_i
+    input logic                        kick_drop_i,
+    input logic                        entry_i
 );
 
   // ===========================================================================
@@ -47,6 +48,7 @@ module nrc_flywheel_min_miter
       .kick_valid_i    (kick_valid_i),
       .kick_i          (kick_i),
       .kick_drop_i     (kick_drop_i),
+      .entry_i         (entry_i),
       .step_o          (gold_step),
       .flywheel_step_o (gold_flywheel),
       .freq_o          (gold_freq)
@@ -67,6 +69,7 @@ module nrc_flywheel_min_miter
       .kick_valid_i    (kick_valid_i),
       .kick_i          (kick_i),
       .kick_drop_i     (kick_drop_i),
+      .entry_i         (entry_i),
       .step_o          (mutant_step),
       .flywheel_step_o (mutant_flywheel),
       .freq_o          (mutant_freq)
@@ -90,6 +93,7 @@ module nrc_flywheel_min_miter
   // Inductive strengthening
   assign state_equal = (u_gold.prop_q == u_mutant.prop_q) &&
                        (u_gold.integ_q == u_mutant.integ_q) &&
+                       (u_gold.hold_count_q == u_mutant.hold_count_q) &&
                        (u_gold.freq_q == u_mutant.freq_q) &&
                        (u_gold.step_q == u_mutant.step_q) &&
                        (u_gold.flywheel_q == u_mutant.flywheel_q);

@@ -19,7 +19,8 @@ module nrc_step_clamp_filter
     input logic signed [FreqWidth-1:0] freq_add_i,
     input logic                        kick_valid_i,
     input logic signed [KickWidth-1:0] kick_i,
-    input logic                        kick_drop_i
+    input logic                        kick_drop_i,
+    input logic                        entry_i
 );
 
   typedef logic signed [31:0] wide_t;
@@ -55,6 +56,7 @@ module nrc_step_clamp_filter
       .kick_valid_i    (kick_valid_i),
       .kick_i          (kick_i),
       .kick_drop_i     (kick_drop_i),
+      .entry_i         (entry_i),
       .step_o          (step),
       .flywheel_step_o (flywheel_step),
       .freq_o          (freq)
