@@ -132,6 +132,7 @@ The open items are the following.
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
 | Detector-gain table | The reset tracking sets and acquisition integral gains were derived from the detector gains in the design notes, which were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3) and gives other sets, which over `uc1_random` seeds 1 to 32 fail one sector more (a zone-3 noise error in Track) than the reset values (design notes, section Loop gains); the table and the reset sets have not been regenerated |
+| Tone gain | Every window of a search applies its tone update after the find, so all of them correct the same gain error. With a tone gain of KT 3 and ET 4 a zone-15 search corrects it about five times over, and a held start that keeps the resulting VGA code can slip in Track (`split_limit` with that gain failed 50 of 300 seeds at 36 dB, and none after the gain was lowered to KT 1 and ET 5). The specification gives no limit on the tone gain |
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutant draw | The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
