@@ -19,8 +19,10 @@ covers it. A later reading of the plan added rows R1 to R6. Rows 15 to 24
 come from the review of the change that moved acquisition ahead of the data
 path, section `Acquisition change`_, rows 25 to 31 from the review of the
 change to the loop gains, the fit, the restarts and the interpolator, section
-`Gain, fit and restart change`_, and rows 32 to 36 from the review of the
-load refinement, section `Load refinement change`_.
+`Gain, fit and restart change`_, rows 32 to 36 from the review of the
+load refinement, section `Load refinement change`_, and rows 37 to 39 from
+the review of the integrator hold at a start, section `Restart hold
+change`_.
 
 .. list-table::
    :header-rows: 1
@@ -485,3 +487,92 @@ faults found are listed in the following table.
      - Fixed in the specification: ``K`` is the count in use, and the
        machine moves to Track at once when ACQ_BITS have passed in Load
      - ``refine_edges`` (REFINE 0 to 7)
+
+Restart hold change
+===================
+
+The change takes the integrator terms of the words in slots *s* - 7 to
+*s* - 1 out of the loop at a start or resume in slot *s*, keeps their
+proportional terms and their updates of ``A``, and gives every load the
+required phase of its own attempt's start. It was reviewed against the
+requirements and the specification by a reviewer who had no part in it.
+Restarts 8, 9, 12 and 20 words after a start in zone 15 at DELAY 12 with
+WIN_COUNT 2 were worked slot by slot. In each of them ``F`` holds from
+slot *s* + 1 to the load, so the load step ``S`` and the FREQ_TOL decision
+take no term of the cut attempt. The term of slot *s* - 8 reaches ``F`` at
+the start slot, so it belongs to the ``F`` that a held start keeps and is
+overwritten by a start that loads the zone step. The loop delay stays nine
+slots. A wedge of eight words or more leaves only wedge words in the
+dropped slots. After a one-word wedge, or a gap of under seven words
+between sectors, up to six active words lose their terms. At ``|M_w|`` of 100 a
+word this moves the held ``F`` by about 320 step LSB with the zone-15
+tracking gains and 720 with its acquisition gains, well inside FREQ_TOL
+(4096). Two starts one slot apart (DELAY shrinking from 12 to 0 after a
+one-word attempt) and a start within seven words of a resume after a late
+wedge leave only inactive words in the dropped slots. A reset clears every
+pending term. A restart eight words after a start at DELAY 12 applies the
+first load after the capture edge of the second start word, and that load
+keeps the required phase of its own start. The decision-directed updates
+of ``A`` from the dropped slots land at edges *s* + 2 to *s* + 8, after
+the start's load of ``A`` at its capture edge *w* + 1. The faults found
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 28 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - A load that lands by slot *s* + 8 still gets proportional terms of
+       the cut attempt after it, which needs ``W·N/8 + 4 <= D_u`` (WIN_COUNT
+       or RES_COUNT of 4 or less with 16-sample windows at DELAY 12, never
+       the reset table). In
+       zone 15 at DELAY 12 with WIN_COUNT 2 and an 11-word gate, a restart
+       12 words after the start loads in slot *s* + 4, and the steps of
+       slots *s* + 5 to *s* + 7 carry the terms of the old Acquire words in
+       slots *s* - 4 to *s* - 2 (+975, -1560 and -780 step LSB at seed 1).
+       Words of the old sample grid then move the loaded phase, as in row
+       18. Each word moves it by about 0.14 of the old attempt's phase
+       error (PR4 at U 16 on the 2T preamble), 0.003 bit in that run. With
+       REFINE 1 the refinement lands in slot *s* + 7, where the NCO no
+       longer follows the load's line as section Load assumes
+     - Low
+     - Proposed: the start or resume also drops the proportional terms of
+       slots *s* - 7 to *s* - 1, so the steps of slots *s* + 2 to *s* + 8
+       are ``clamp(B + (F >>> 8))``. Open, not changed in this review
+     - Shown by the model with the bench of ``restart_active`` widened to
+       11-word gates. The listed ``restart_active`` runs (7-word gates,
+       spacings 8 and 12) place no old term after a load, so a case with
+       11-word gates that checks the steps after each load is needed
+   * - 38
+     - The change says that the proportional terms of slots *s* - 7 to
+       *s* - 1 enter the steps of slots *s* + 2 to *s* + 8. A load slot in
+       that range uses ``S = clamp(B + (F >>> 8))``, a refinement slot puts
+       the kick in place of the term, and a slot with the read gate low or
+       the servo gate high flywheels. In the run of row 37 the step of the
+       load slot *s* + 4 leaves out the term of slot *s* - 5 (+3510 LSB),
+       as section Load states, against the new sentence
+     - Low
+     - The sentence should say that those terms enter the step formula of
+       section Loop filter and NCO step as any other word's do. The fix of
+       row 37 removes it
+     - ``restart_active`` compares NCO_STEP and LOAD_PHASE with the model
+   * - 39
+     - A resume takes the required phase of its attempt's start, so with
+       ADAPT_EN the resync load uses taps from before the first part's
+       adaptation. Taps that move from reset (``g3`` = 32, ``He = 32i``)
+       to ``g1`` = ``g5`` = 3 and ``g2`` = -3 give ``He = 3 + 26i``, which
+       turns ``angle(He)`` by 0.018 cycle (1198 in UQ0.16). The resume
+       then loads its phase 0.073 bit away from the point that the loop
+       tracked in the first part
+     - Low
+     - Proposed: a resume fills a required-phase bank from the live taps
+       at the capture edge of its resume word. Open, not changed in this
+       review
+     - Open, no test yet. A split sector with an EQ_TAPi write between
+       the parts, which stands in for adaptation, and LOAD_PHASE checked
+       against the model is needed
