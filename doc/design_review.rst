@@ -557,9 +557,8 @@ are listed in the following table.
        load slot *s* + 4 leaves out the term of slot *s* - 5 (+3510 LSB),
        as section Load states, against the new sentence
      - Low
-     - The sentence should say that those terms enter the step formula of
-       section Loop filter and NCO step as any other word's do. The fix of
-       row 37 removes it
+     - The sentence now says that those terms enter the step formula of
+       section Loop filter and NCO step as those of any other words do
      - ``restart_active`` compares NCO_STEP and LOAD_PHASE with the model
    * - 39
      - A resume takes the required phase of its attempt's start, so with

@@ -721,9 +721,10 @@ A start or resume in slot *s* takes the integrator terms of the words in
 slots *s* - 7 to *s* - 1 out of the loop, so ``F_{w+1} = F_w`` for those
 words even when they are active, and no word before the start or resume
 changes the ``F`` that it sets or keeps or the ``S`` of the load that
-follows. The proportional terms of those words still enter the steps of
-slots *s* + 2 to *s* + 8, and their decision-directed updates of ``A``
-still land after a start's load of ``A`` (section `Gain loop`_).
+follows. The proportional terms of those words still enter the step
+formula of this section as those of any other words do, and their
+decision-directed updates of ``A`` still land after a start's load of ``A``
+(section `Gain loop`_).
 
 Gain loop
 ---------

@@ -130,6 +130,7 @@ The open items are the following.
 | 20 dB operation | With the closed loops at 20 dB the BER is 4.9 to 57 times the floating-point receiver's and the jitter 0.07 to 0.15 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and in zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value, so the phase walks through the bit cells in Track in some sectors even after a good load. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
 | Acquisition at 20 dB | 119, 40 and 30 of 1,000 attempts fail in zones 0, 7 and 15, most after loads or refinements beyond the loop's 20 dB pull-in (the worst refined loads reach 0.14 to 0.18 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
+| Design review rows 37 and 39 | After a restart, a load that lands by slot s + 8 (only with WIN_COUNT or RES_COUNT of 4 or less with 16-sample windows at DELAY 12, never with the reset table) still takes proportional terms of the cut attempt after it, 0.003 bit in the reviewed case (37). A resume takes the required phase from the taps at its attempt's start, so with ADAPT_EN on the resync load ignores the first part's adaptation, 0.073 bit for the reviewed tap change, worked from the formulas only (39). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
 | Detector-gain table | The reset tracking sets and acquisition integral gains were derived from the detector gains in the design notes, which were measured before `loop_gains.py` took the interpolator and equalizer rounding from `eq_taps.py`. The script now measures other values (zone 0, EPR4, 20 dB: 35.7 against 22.3) and gives other sets, which over `uc1_random` seeds 1 to 32 fail one sector more (a zone-3 noise error in Track) than the reset values (design notes, section Loop gains); the table and the reset sets have not been regenerated |
 | Tone gain | Every window of a search applies its tone update after the find, so all of them correct the same gain error. With a tone gain of KT 3 and ET 4 a zone-15 search corrects it about five times over, and a held start that keeps the resulting VGA code can slip in Track (`split_limit` with that gain failed 50 of 300 seeds at 36 dB, and none after the gain was lowered to KT 1 and ET 5). The specification gives no limit on the tone gain |
