@@ -366,6 +366,21 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        against the model through idle stretches and, read back to back,
        while the last saturating updates land after a gate fall
      - ``tb_top flywheel_clamp``
+   * - A held start with B at 0x400000 and F at its negative limit, whose
+       load-word step B + (F >>> 8) is negative and clamps to StepMin, with
+       LOAD_PHASE and the beats against the model
+     - ``tb_top flywheel_clamp +held_start``
+   * - Held-frequency loads whose distance from the measurement equals
+       FREQ_TOL << 8, of each sign, read three times from reset on the same
+       words (FREQ_TOL at zero, at the distance and one step below), with
+       LOAD_HELD, the beats and the loop registers against the model
+     - ``tb_top freq_tol_edge``
+   * - SPLIT_BITS at SECTOR_BITS - 1, SECTOR_BITS and SECTOR_BITS + 1 in
+       zones 3 and 15, with a wedge after the pad while the read gate stays
+       high, packets, VGA code and loop registers against the model; the
+       same with LOCK_THRESH at 0, so that each attempt loses lock in Track
+       before the wedge, with IRQ_STATUS and the cause counters
+     - ``tb_top split_limit``, ``tb_top split_limit_lock``
    * - Read-gate rise swept from 0 to 8 bits after the preamble start in
        zones 15 and 8, load before preamble bit 120 at the top rate
      - ``tb_top gate_sweep``
