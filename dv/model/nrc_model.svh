@@ -1512,7 +1512,15 @@ class nrc_model;
     acquire_slot = -1;
     refine_load = null;
 
-    // A preset start loads the NCO alone and leaves B and F as they were.
+    // A start without the flag, or with PRESET_ON_READ, loads the zone step
+    // in either mode. The NCO of a preset start keeps its own loaded step.
+    if (!e.start_held) begin
+      base_next = attempt.zone_step;
+      base_pending = 1;
+      freq_set_pending = 1;
+      freq_next = 0;
+    end
+
     if (e.preset) begin
       attempt.found[0] = first;
       acq_state = StatePreset;
@@ -1520,12 +1528,6 @@ class nrc_model;
     end
 
     acq_state = StateSearch;
-    if (!e.start_held) begin
-      base_next = attempt.zone_step;
-      base_pending = 1;
-      freq_set_pending = 1;
-      freq_next = 0;
-    end
     return 0;
   endfunction
 

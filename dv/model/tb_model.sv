@@ -552,13 +552,16 @@ module tb_model;
     check(model.reg_read('h098) == 32'h48_0000, "LOAD_PHASE of a half-bit preset at 2.25");
 
     // a loop-mode start sets the base step from the next word on, without a
-    // load. The preset starts above left B at its reset value.
+    // load. The last preset start above had no valid frequency, so it set B
+    // to the zone step 0xFFFFFF, and the loop runs at the upper clamp.
     model.step('0, 0, 0);
     model.reg_write('h004, 32'h0000_0402);
     model.reg_write('h140, 32'h0040_0000);
     repeat (8) model.step('0, 0, 0);
+    check(model.nco_step() == 'h90_0000 && model.reg_read('h08C) == 0,
+          "flywheel at the zone step of the last preset start");
     model.step('0, 1, 0);
-    check(model.nco_step() == 'h80_0000 && model.word_state() == StateSearch,
+    check(model.nco_step() == 'h90_0000 && model.word_state() == StateSearch,
           "loop-mode start word runs at the loop's own step");
     previous = model.nco_phase();
     model.step('0, 1, 0);
@@ -3668,6 +3671,20 @@ module tb_model;
           flywheel,
           int'(freq_before)
           ));
+
+    // PRESET_ON_READ loads the zone step at the next preset start
+    model.reg_write('h004, 32'h0000_0432);
+    drive_medium(3, 0, 0);
+    drive_medium(40, 1, 0);
+    drive_medium(20, 0, 0);
+    check(model.reg_read('h08C) == 0 && model.reg_read('h084) == preset_step, $sformatf(
+          "preset start with PRESET_ON_READ: F %0d and step 0x%h", int'(model.reg_read('h08C)),
+          model.reg_read('h084)));
+    model.reg_write('h004, 32'h0000_0402);
+    drive_medium(20, 0, 0);
+    check(model.reg_read('h084) == preset_step && model.reg_read('h08C) == 0, $sformatf(
+          "loop mode after a preset start with PRESET_ON_READ: step 0x%h, F %0d",
+          model.reg_read('h084), int'(model.reg_read('h08C))));
   endtask
 
   // ===========================================================================

@@ -250,14 +250,137 @@ class nrc_test_gate_held_past_pad extends nrc_acq_test;
 endclass
 
 // =============================================================================
+// Preset-mode starts between closed-loop sectors
+// =============================================================================
+// A loop sector at a frequency offset leaves F well off zero. A preset start
+// after a zone change or with PRESET_ON_READ loads the zone step and clears
+// F, and one with the flag set keeps both. The next loop sector in the same
+// zone runs at the zone rate and starts held, so its load keeps B and F only
+// when the preset start left them at the zone step.
+class nrc_test_preset_fresh_start extends nrc_acq_test;
+
+  localparam int      DataBits = 1024;
+  localparam real     Offset   = 0.003;
+  localparam int      Settle   = 16;
+
+  int                 first_zone;
+  int                 second_zone;
+  real                sign;
+
+  task loop_sector(int z, real offset, int expect_held, string what);
+    nrc_sector_plan plan;
+    nrc_load_t      load;
+    env.wait_quiet();
+    preset_mode    = 1'b0;
+    preset_on_read = 1'b0;
+    select_loop_zone(z);
+    plan = random_sector(offset, DataBits);
+    run_sector(plan, what, load);
+    if (expect_held >= 0 && load.held != expect_held)
+      fail_test($sformatf("%s: LOAD_HELD %0d, expected %0d", what, load.held, expect_held));
+  endtask
+
+  // Returns 1 when the start was expected to load the zone step.
+  task preset_sector(int z, bit on_read, string what, output bit fresh);
+    logic [31:0] freq_before;
+    logic [31:0] expected;
+    string       kind;
+
+    env.wait_quiet();
+    env.reg_read(nrc_off_freq_int(), freq_before);
+    preset_mode    = 1'b1;
+    preset_on_read = on_read;
+    program_zone(z);
+    fresh = on_read || !env.expected_freq_valid();
+    if (!fresh && freq_before == 0) fail_test($sformatf("%s: F is zero before the start", what));
+
+    void'(good_sector(DataBits));
+    finish_plans();
+    check_loop_registers(what);
+
+    // F and the preset load by the rules of the specification
+    expected = fresh ? 32'h0 : freq_before;
+    env.reg_check(nrc_off_freq_int(), expected, {"FREQ_INT ", what});
+    env.reg_check(nrc_off_nco_step(), zone_step(z), {"NCO_STEP ", what});
+    env.reg_check(nrc_off_load_phase(), 32'((longint'(phase_preset) * zone_step(z)) >> 16),
+                  {"LOAD_PHASE ", what});
+    kind = fresh ? "fresh" : "held";
+    $display("%s: %s start, FREQ_INT 0x%08x before and 0x%08x after", what, kind, freq_before,
+             expected);
+    env.model.word_log.delete();
+  endtask
+
+  // Back in loop mode the NCO flywheels at clamp(B + (F >>> 8)), and B is
+  // the zone step in every round.
+  task leave_preset(int z, string what);
+    logic [31:0] freq;
+    longint      step;
+    env.wait_quiet();
+    preset_mode    = 1'b0;
+    preset_on_read = 1'b0;
+    select_loop_zone(z);
+    env.wait_words(Settle);
+    env.reg_read(nrc_off_freq_int(), freq);
+    step = longint'(zone_step(z)) + (longint'($signed(freq)) >>> 8);
+    if (step < 'h40_0000) step = 'h40_0000;
+    if (step > 'h90_0000) step = 'h90_0000;
+    check_with_model(nrc_off_nco_step(), {"NCO_STEP ", what});
+    env.reg_check(nrc_off_nco_step(), 32'(step), {"NCO_STEP ", what});
+  endtask
+
+  task run_round(int loop_zone, bit change_zone, bit on_read, string name);
+    int    z = change_zone ? second_zone : loop_zone;
+    bit    fresh;
+    string what;
+
+    what = $sformatf("%s, loop sector in zone %0d", name, loop_zone);
+    loop_sector(loop_zone, sign * Offset, -1, what);
+
+    what = $sformatf("%s, preset sector in zone %0d", name, z);
+    preset_sector(z, on_read, what, fresh);
+    if (fresh != (change_zone || on_read)) fail_test($sformatf("%s: FREQ_VALID unexpected", what));
+
+    what = $sformatf("%s, back in loop mode", name);
+    leave_preset(z, what);
+
+    // zone rate, so a held load needs F near zero
+    what = $sformatf("%s, loop sector at the zone rate in zone %0d", name, z);
+    loop_sector(z, 0.0, fresh, what);
+    sign = -sign;
+  endtask
+
+  virtual task body();
+    setup_loops();
+    sector_bits = DataBits;
+    split_bits  = 0;
+    program_sync();
+    env.scoreboard.check_latency = 1'b1;
+    first_zone  = nrc_random::range(1, 5);
+    second_zone = nrc_random::range(6, 10);
+    sign        = (nrc_random::uniform() < 0.5) ? -1.0 : 1.0;
+
+    run_round(first_zone, 1'b1, 1'b0, "after a zone change");
+    run_round(second_zone, 1'b0, 1'b1, "with PRESET_ON_READ");
+    run_round(second_zone, 1'b0, 1'b0, "with the flag");
+    report_latency();
+  endtask
+
+endclass
+
+// =============================================================================
 // Registry
 // =============================================================================
 function automatic nrc_test_base create_hold_test(string name);
-  nrc_test_gate_held_past_pad gate_held_past_pad;
+  nrc_test_gate_held_past_pad  gate_held_past_pad;
+  nrc_test_preset_fresh_start  preset_fresh_start;
   case (name)
     "gate_held_past_pad": begin
       gate_held_past_pad = new();
       return gate_held_past_pad;
+    end
+    "preset_fresh_start": begin
+      preset_fresh_start = new();
+      return preset_fresh_start;
     end
     default: return null;
   endcase
