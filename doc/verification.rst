@@ -370,6 +370,11 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        load-word step B + (F >>> 8) is negative and clamps to StepMin, with
        LOAD_PHASE and the beats against the model
      - ``tb_top flywheel_clamp +held_start``
+   * - Preset-mode sectors between closed-loop sectors: a preset start
+       after a zone change or with PRESET_ON_READ loads the zone step and
+       clears F, one with a valid frequency keeps both, and the next loop
+       sector's held load follows from them
+     - ``tb_top preset_fresh_start``
    * - Held-frequency loads whose distance from the measurement equals
        FREQ_TOL << 8, of each sign, read three times from reset on the same
        words (FREQ_TOL at zero, at the distance and one step below), with
