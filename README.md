@@ -113,7 +113,7 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
 | `nrc_det_merge` | +70.7 | 0 | +36.7 | 0 | 27,885 | 8,437 | 44.0 % | Routed, met |
-| `nrc_loop_filter` (part of the timing loop) | +85.5 | 0 | +50.7 | 0 | 8,140 | 2,144 | 41.3 % | Routed, met |
+| `nrc_loop_filter` (part of the timing loop) | +97.8 | 0 | +44.5 | 0 | 7,913 | 2,112 | 41.0 % | Routed, met (with the integrator hold after a start) |
 | `nrc_acq_fit` (part of the acquisition front) | -56.3 | -664.1 | +37.0 | 0 | 43,448 | 11,752 | 42.9 % | Routed. Setup fails on 16 endpoints, all from the `win_count_i` input port through the origin select to the `origin_o` output port (0.5 ns between the two port budgets); register-to-register paths meet by +481 ps |
 | `nrc_interp` | +190.9 | 0 | +30.9 | 0 | 25,788 | 7,192 | 40.8 % | Routed, met |
 | `nrc_servo` | +50.7 | 0 | +23.7 | 0 | 46,328 | 12,646 | 42.2 % | Routed, met |
@@ -138,7 +138,7 @@ The open items are the following.
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutant draw | The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again, nor were the acquisition fit and slot unit after their last changes (the signed load-step compare, the required-phase banks and the entry flag). The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
