@@ -1663,8 +1663,8 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-The whole design synthesizes to 448,758 cells with 37,078 flops and
-57,515 um2 of cell area, with both clocks at 2.5 ns. No setup endpoint fails
+The whole design synthesizes to 446,245 cells with 37,084 flops and
+57,278 um2 of cell area, with both clocks at 2.5 ns. No setup endpoint fails
 at the WC corner and no hold endpoint at either corner. Timing after
 synthesis uses ideal clocks and no wire load, and the recovery and removal
 checks of the reset pins are left to the layout runs, because the reset
@@ -1680,43 +1680,43 @@ table.
    * - Group
      - Setup slack (ps)
      - Worst path
-   * - ``clk_i (other units)``
-     - +141.4
-     - Within the servo estimator's CORDIC
    * - ``u_acq``
-     - +155.1
-     - Correlator word to its image-removal register
+     - +71.9
+     - Correlator pending-queue pointer to the tone product
+   * - ``clk_i (other units)``
+     - +78.4
+     - Within the servo estimator's CORDIC
    * - ``u_nco``
-     - +177.7
-     - Delay in use through the slot part to the NCO's bit count, 48 cells
+     - +101.1
+     - Front-end word through the slot part to the NCO's bit count, 52 cells
        deep
    * - ``u_det``
-     - +431.7
+     - +356.3
      - Within an engine's result register
    * - ``u_framer``
-     - +559.5
+     - +467.8
      - Event queue read pointer to the attempt records
-   * - ``u_interp``
-     - +629.7
-     - Delay line's estimate delay to the interpolator output
    * - ``u_frontend``
-     - +678.6
+     - +548.5
      - DC estimate update
+   * - ``u_interp``
+     - +552.9
+     - Delay line's estimate delay to the interpolator output
    * - ``u_equalizer``
-     - +710.2
+     - +659.1
      - Pair sums to the equalizer output
    * - ``u_regfile``
-     - +853.8
+     - +945.7
      - Bridge address through the next-configuration compare to the
        zone-change flag
    * - ``u_skid``
-     - +1,110.6
+     - +1,017.0
      - TREADY to the beat queue
    * - pclk_i to clk_i
-     - +853.8
+     - +945.7
      - The same path, against the 2,500 ps bound
    * - clk_i to pclk_i
-     - +2,221.8
+     - +2,211.1
      - Bridge response to PRDATA, against the 2,500 ps bound
    * - Hold, BC corner
      - +28.3

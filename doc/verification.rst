@@ -776,9 +776,9 @@ elaboration check, an illegal state code and one cover point.
 
 The figures of the ``.ci/run`` of the landed tree, on a fresh clone with an
 empty ``HOME``, are given in the following table with the waivers applied.
-All 126 listed tests ran, 124 passed and the two known issues failed with
-their listed failure text. The whole run took 55 minutes on eight cores
-shared with layout and synthesis runs.
+All 180 listed tests ran, 178 passed and the two known issues failed with
+their listed failure text. The whole run took 17 minutes on eight cores
+shared with a synthesis run.
 
 .. list-table::
    :header-rows: 1
@@ -801,37 +801,37 @@ shared with layout and synthesis runs.
      - 24 of 24 (100 %)
      - none
    * - ``frontend``
-     - 43 of 47 (91.5 %)
-     - 30 of 32 (93.8 %)
+     - 46 of 50 (92.0 %)
+     - 39 of 42 (92.9 %)
      - 2 of 2
    * - ``interp``
      - 58 of 58 (100 %)
      - 19 of 19 (100 %)
      - none
    * - ``regs``
-     - 285 of 287 (99.3 %)
+     - 309 of 311 (99.4 %)
      - 72 of 72 (100 %)
      - none
    * - ``seq``
-     - 654 of 680 (96.2 %)
-     - 471 of 494 (95.3 %)
-     - none
+     - 719 of 757 (95.0 %)
+     - 536 of 556 (96.4 %)
+     - 1 of 1
    * - ``servo``
      - 149 of 151 (98.7 %)
      - 58 of 60 (96.7 %)
      - none
    * - ``timing``
-     - 176 of 186 (94.6 %)
-     - 77 of 84 (91.7 %)
-     - 6 of 6, one waived
+     - 182 of 192 (94.8 %)
+     - 89 of 96 (92.7 %)
+     - 7 of 7, one waived
    * - ``nrc_top.sv``
-     - 24 of 24 (100 %)
+     - 25 of 25 (100 %)
      - none
      - none
    * - Total
-     - 1648 of 1692 (97.4 %)
-     - 870 of 907 (95.9 %)
-     - 8 of 8, one waived
+     - 1747 of 1803 (96.9 %)
+     - 956 of 991 (96.5 %)
+     - 10 of 10, one waived
 
 Most of the lines missed are saturation arms that no test drives (the
 frequency and step limits of the loop filter, the DC and gain accumulators of

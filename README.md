@@ -57,7 +57,7 @@ is not needed. CI installs ccache from Debian.
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs of the design (compactor bit conservation, NCO phase range, skid beat order, step clamps) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test, or the proof or formal check that the row names (`make formal-mutants` runs the proofs alone), and prints the counts |
-| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 16 minutes on eight cores shared with layout and synthesis runs) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 17 minutes on eight cores shared with a synthesis run) |
 | `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
@@ -85,11 +85,11 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
-| RTL coverage | 90 % of lines and branches | 96.9 % of lines, 96.4 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
+| RTL coverage | 90 % of lines and branches | 96.9 % of lines, 96.5 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 66 rows: 46 killed by tests, 1 killed by a formal check, 19 proved equivalent by a tool, none waived, no survivor | `make mutants` |
-| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | +141.4 ps, no failing endpoint (worst in the servo estimator's CORDIC; the start path to the NCO +177.7 ps); the clock crossings meet by +853.8 ps and +2,221.8 ps against their one-period bounds | `make synth` |
+| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | +71.9 ps, no failing endpoint (worst in the acquisition front, from the correlator's pending-queue pointer to the tone product; the servo CORDIC +78.4 ps, the start path to the NCO +101.1 ps); the clock crossings meet by +945.7 ps and +2,211.1 ps against their one-period bounds | `make synth` |
 | Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 448,758 cells, 37,078 flops, 57,515 um2 | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 446,245 cells, 37,084 flops, 57,278 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
