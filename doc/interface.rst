@@ -851,11 +851,17 @@ With ``S_z`` the clamped zone step the measured frequency offset is
 
 in ``F`` units relative to ``S_z``. A load after a start that loaded the zone
 step sets ``F = dF``. A load after a start that kept the held frequency
-compares the held offset ``H = ((B - S_z) << 8) + F`` with the measurement.
-When ``|H - dF| <= FREQ_TOL << 8`` it keeps ``B`` and ``F`` (a *held* load).
-Otherwise it sets ``B = S_z`` and ``F = dF`` and leaves ``A`` alone. A load
-after a resume always keeps ``B`` and ``F``. STATUS.LOAD_HELD tells whether
-the last load kept them.
+compares the held offset ``H = ((B - S_z) << 8) + F``, formed from ``B`` and
+``F`` before the load, with a measurement of its own sector. When the zone's
+REFINE field ``K`` is zero the load makes the comparison with ``dF``. When
+``|H - dF| <= FREQ_TOL << 8`` it keeps ``B`` and ``F`` (a *held* load), and
+otherwise it sets ``B = S_z`` and ``F = dF`` and leaves ``A`` alone. When
+``K`` is not zero the load sets ``B = S_z`` and ``F = dF``, leaves ``A``
+alone, and the refinement makes the comparison with its more precise
+``dF'`` (below). A held frequency is therefore never kept on a coarser
+measurement than the zone provides. A load after a resume always keeps
+``B`` and ``F``. STATUS.LOAD_HELD tells whether the last load kept them or
+its refinement took the held frequency back.
 
 The phase is always loaded. The required tone phase at a sampling instant is
 
@@ -881,10 +887,9 @@ when the next search has already begun, and ``rho = (4·D) mod 2^16``
 
 so a preamble at exactly half a bit loads ``P = S/2``, one defined outcome.
 
-A load that sets ``F = dF`` (after a start that loaded the zone step, or a
-load that rejected the held frequency) is refined from the windows that
-follow the finding window, when the zone's REFINE field ``K`` is not zero
-(values above 4 act as 4). The refinement takes the ``K`` windows ``m = W``
+A load that sets ``F = dF`` is refined from the windows that follow the
+finding window, when the zone's REFINE field ``K`` is not zero (values above
+4 act as 4). The refinement takes the ``K`` windows ``m = W``
 to ``W + K - 1`` of the same search. It is made only when each of them hits,
 each lies within the search's PRE_TIMEOUT windows and ends before the
 attempt's gate event, and the find has not been dropped (section
@@ -912,8 +917,12 @@ is the load's own line at ``n_R``, which the NCO has followed since the load
 because no word between them is active. The step of slot ``s_R`` is
 ``clamp(B + (F >>> 8) + kick)``, with ``F`` before the refinement. The kick
 takes the place of the proportional term ``prop_{s_R - 9}``, which is not
-added even when the word nine slots earlier was active. ``F = dF'`` applies
-from slot ``s_R + 1`` onward. The kick moves every later bit by
+added even when the word nine slots earlier was active. After a start that
+loaded the zone step the refinement sets ``F = dF'``. After a start that
+kept the held frequency it sets ``F = sat_32(H)``, the held frequency again
+over ``B = S_z``, when ``|H - dF'| <= FREQ_TOL << 8``, and ``F = dF'``
+otherwise. The new ``F`` applies from slot ``s_R + 1`` onward, and a load
+whose refinement is not made keeps ``F = dF``. The kick moves every later bit by
 ``n·kick/2^22`` samples, with ``n`` the bits of slot ``s_R``, which is
 ``4·dpsi/2^16`` of a bit within the ratio of ``n`` to ``8·2^22/S_z``. It is
 spread over the bits of slot ``s_R``, so no bit is dropped or repeated, and
@@ -1006,8 +1015,9 @@ phase-only load on the resume word, the first word with the servo gate low
 that is at least eight words after the attempt's start word. The second mark is searched in
 ``[B' + SYNC_WIN.LO, B' + SYNC_WIN.HI]`` where ``B'`` is the index of the
 first bit of the resume word. The resume uses the
-zone's RES_COUNT windows, and the second mark is considered only from the
-found index of the resume on. The remaining ``SECTOR_BITS - SPLIT_BITS``
+zone's RES_COUNT windows, and the second mark is considered only from
+``G`` bits after the found index of the resume on (section `Packet
+outcome`_). The remaining ``SECTOR_BITS - SPLIT_BITS``
 data bits follow the second mark and continue the same packet. The resync
 preamble must be at least 128 bits long, so that its load lands before the
 second mark in every zone. A SPLIT_BITS of SECTOR_BITS or more means no
@@ -1198,8 +1208,9 @@ load or a timeout whose slot comes after its attempt was suspended by a
 wedge or ended is dropped. When the gate event in that slot is the wedge of
 a split sector, the attempt is suspended and the load or timeout is
 dropped. A refinement whose slot comes at or after its attempt's gate event
-or wedge is dropped. LOAD_HELD changes only at a preamble load, and
-LOAD_REFINED is cleared at every preamble load and set by a refinement.
+or wedge is dropped. LOAD_HELD is written at every preamble load and set by
+a refinement that takes the held frequency back, and LOAD_REFINED is
+cleared at every preamble load and set by a refinement.
 
 Restarts
 ~~~~~~~~
@@ -1300,8 +1311,14 @@ Data bit 0 is then bit ``D = m + L``.
 Packet outcome
 --------------
 
-A mark is considered only when it starts at or after the found index and
-all its bits lie before the end index, that is ``m + L <= F``. The packet of
+A mark is considered only when it starts at least ``G = 11`` bits after the
+found index and all its bits lie before the end index, that is ``m >=
+found + G`` and ``m + L <= F``. The load sets the phase at the found index,
+so one bit there can be produced twice, and the equalizer's ten taps reach
+back across the jump for the ten bits after it. The detected bits of that
+stretch are not data and can resemble a mark. The load must therefore land
+at least ``G`` bits ahead of the mark (the reset table leaves at least 12
+bits with the read gate 8 bits late, least in zone 1). The packet of
 an attempt follows the first of these rules that applies. READ_EARLY becomes
 SERVO_EARLY when the end was a servo-gate rise.
 
@@ -1659,7 +1676,7 @@ to zero.
    * - ZONE_ACQz, ZONE_TRKz
      - per zone (table below)
    * - FREQ_TOL
-     - 4096
+     - 512
    * - EQ_CTRL
      - MAIN 3, STEP 4
    * - ZONE_TONEz
@@ -1676,8 +1693,10 @@ to zero.
 The per-zone reset values are given in the following table. The loop gains
 are those derived for the nine-slot loop, with their phase margins held for
 the detector gains of both the PR4 and the EPR4 target at PW50/T 2.0 from
-20 to 30 dB, the acquisition set keeps the proportional gain of the tracking
-set, the window counts and delays keep the load ahead of the sync
+20 to 30 dB. The acquisition set scales the tracking proportional gain by
+1.5 in zones 0 to 4 and by 1.25 in zones 5 to 15, and the derived
+acquisition integral gain by 2 and 1.5, which widens the frequency pull-in
+after a load with the phase margin held. The window counts and delays keep the load ahead of the sync
 mark within the 64-word latency bound, and the refinement windows end
 inside the preamble when the read gate rises 8 bits into it (by 1.1 samples
 in zone 12, 1.6 in zone 9, 2.1 in zone 3 and more in the other zones).
@@ -1696,97 +1715,97 @@ in zone 12, 1.6 in zone 9, 2.1 in zone 3 and more in the other zones).
      - 10
      - 5
      - 4
-     - 0x1E8C00E3
+     - 0x1D8C1FAA
      - 0x008C00E3
    * - 1
      - 8
      - 2
      - 4
-     - 0x1EC600C4
+     - 0x1DC61F93
      - 0x00C600C4
    * - 2
      - 8
      - 4
      - 4
-     - 0x1EC900B0
+     - 0x1DC91F84
      - 0x00C900B0
    * - 3
      - 8
      - 5
      - 4
-     - 0x1EC00095
+     - 0x1DC000E0
      - 0x00C00095
    * - 4
      - 8
      - 6
      - 3
-     - 0x1EBA01FF
+     - 0x1DBA00BF
      - 0x00BA01FF
    * - 5
      - 7
      - 7
      - 3
-     - 0x1EA40096
+     - 0x1EF600BC
      - 0x1F920096
    * - 6
      - 7
      - 7
      - 3
-     - 0x1E9C01FC
+     - 0x1EEA009E
      - 0x1F8A01FC
    * - 7
      - 7
      - 8
      - 2
-     - 0x1E8C01E3
+     - 0x1ED2008E
      - 0x00FA01E3
    * - 8
      - 7
      - 9
      - 2
-     - 0x1E8C01CA
+     - 0x1ED201FD
      - 0x00FB01CA
    * - 9
      - 7
      - 9
      - 2
-     - 0x1FCB01C5
+     - 0x1E9801F6
      - 0x1F8201C5
    * - 10
      - 6
      - 10
      - 2
-     - 0x1FDE01A0
+     - 0x1EA701C8
      - 0x00C701A0
    * - 11
      - 6
      - 10
      - 2
-     - 0x1FC9018F
+     - 0x1E9701B3
      - 0x00B2018F
    * - 12
      - 6
      - 11
      - 2
-     - 0x1FA3018C
+     - 0x1FF501AF
      - 0x00D1018C
    * - 13
      - 6
      - 11
      - 1
-     - 0x1FA202E8
+     - 0x1FF30191
      - 0x009002E8
    * - 14
      - 6
      - 12
      - 1
-     - 0x1F8A02EF
+     - 0x1FCF0195
      - 0x00B202EF
    * - 15
      - 6
      - 12
      - 1
-     - 0x1F9902C3
+     - 0x1FE602F4
      - 0x008902C3
 
 With these delays the NCO first reflects the phase error of a word 9 +

@@ -201,13 +201,18 @@ module nrc_regfile
       3'd2, 3'd1, 3'd1, 3'd1
   };
 
-  // The acquisition set takes the tracking proportional gain, since a wider
-  // proportional term only adds word-to-word phase noise after a refined load
-  localparam gain_t ZoneAcqIntegReset [Zones] = '{
-      '{8'd140, -5'sd2}, '{8'd198, -5'sd2}, '{8'd201, -5'sd2}, '{8'd192, -5'sd2},
-      '{8'd186, -5'sd2}, '{8'd164, -5'sd2}, '{8'd156, -5'sd2}, '{8'd140, -5'sd2},
-      '{8'd140, -5'sd2}, '{8'd203, -5'sd1}, '{8'd222, -5'sd1}, '{8'd201, -5'sd1},
-      '{8'd163, -5'sd1}, '{8'd162, -5'sd1}, '{8'd138, -5'sd1}, '{8'd153, -5'sd1}
+  // The acquisition set scales the tracking proportional gain by 1.5 (zones
+  // 0 to 4) or 1.25 and the derived integral gain by 2 or 1.5, for a wider
+  // frequency pull-in after a load
+  localparam loop_gain_t ZoneAcqGainReset [Zones] = '{
+      '{'{8'd170, -5'sd1}, '{8'd140, -5'sd3}}, '{'{8'd147, -5'sd1}, '{8'd198, -5'sd3}},
+      '{'{8'd132, -5'sd1}, '{8'd201, -5'sd3}}, '{'{8'd224, 5'sd0}, '{8'd192, -5'sd3}},
+      '{'{8'd191, 5'sd0}, '{8'd186, -5'sd3}}, '{'{8'd188, 5'sd0}, '{8'd246, -5'sd2}},
+      '{'{8'd158, 5'sd0}, '{8'd234, -5'sd2}}, '{'{8'd142, 5'sd0}, '{8'd210, -5'sd2}},
+      '{'{8'd253, 5'sd1}, '{8'd210, -5'sd2}}, '{'{8'd246, 5'sd1}, '{8'd152, -5'sd2}},
+      '{'{8'd200, 5'sd1}, '{8'd167, -5'sd2}}, '{'{8'd179, 5'sd1}, '{8'd151, -5'sd2}},
+      '{'{8'd175, 5'sd1}, '{8'd245, -5'sd1}}, '{'{8'd145, 5'sd1}, '{8'd243, -5'sd1}},
+      '{'{8'd149, 5'sd1}, '{8'd207, -5'sd1}}, '{'{8'd244, 5'sd2}, '{8'd230, -5'sd1}}
   };
 
   localparam loop_gain_t ZoneTrkGainReset [Zones] = '{
@@ -233,7 +238,7 @@ module nrc_regfile
     entry.delay     = ZoneDelayReset[zone];
     entry.refine    = ZoneRefineReset[zone];
     entry.tone_inc  = ToneWidth'((16 + zone) << 17);
-    entry.acq_gain  = '{prop: ZoneTrkGainReset[zone].prop, integ: ZoneAcqIntegReset[zone]};
+    entry.acq_gain  = ZoneAcqGainReset[zone];
     entry.trk_gain  = ZoneTrkGainReset[zone];
     return entry;
   endfunction
@@ -270,7 +275,7 @@ module nrc_regfile
     cfg.pre_timeout    = 8'd32;
     cfg.lock_words     = 8'd32;
     cfg.lock_thresh    = 24'hFF_FFFF;
-    cfg.freq_tol       = 16'd4096;
+    cfg.freq_tol       = 16'd512;
     cfg.eq_tap[3]      = 10'sd32;
     cfg.eq_main_tap    = 4'd3;
     cfg.eq_step        = 4'd4;

@@ -19,6 +19,11 @@ package nrc_framer_pkg;
   localparam int unsigned BeatWidth = Lanes * ByteWidth;
   localparam int unsigned MinMarkLength = 8;
 
+  // A mark must start this many bits after the found index. The load can
+  // repeat the bit at the found index, and the equalizer taps reach back
+  // across the phase jump for ten more bits, so that stretch can mimic a mark.
+  localparam int unsigned MarkGuard = 11;
+
   // An attempt spans fewer than 2^23 bit indices, so indices are held modulo
   // 2^24 and compared by their difference.
   localparam int unsigned FrameIndexWidth = 24;

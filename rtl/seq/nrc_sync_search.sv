@@ -145,6 +145,9 @@ module nrc_sync_search
     end
   end
 
+  nrc_framer_pkg::frame_index_t mark_floor;
+  assign mark_floor = found_i + nrc_framer_pkg::frame_index_t'(nrc_framer_pkg::MarkGuard);
+
   always_ff @(posedge clk_i) begin
     a_word_q      <= in_i;
     a_position_q  <= position_i;
@@ -152,7 +155,7 @@ module nrc_sync_search
     a_counts_q    <= counts;
     a_tolerance_q <= tolerance_i;
     a_offset_q    <= clamp_offset(position_i - start_i);
-    a_found_q     <= found_known_i ? clamp_offset(position_i - found_i) : -RelWidth'(RelLimit);
+    a_found_q     <= found_known_i ? clamp_offset(position_i - mark_floor) : -RelWidth'(RelLimit);
     a_length_q    <= length_i;
     a_data_lo_q   <= data_lo_i;
     a_data_hi_q   <= data_hi_i;
@@ -169,7 +172,8 @@ module nrc_sync_search
   logic                       window_closed;
 
   // Offsets are data starts (D - B) so that both bounds stay unsigned. A mark
-  // counts only from the found index on, and none counts before it is known.
+  // counts only from MarkGuard bits after the found index on, and none counts
+  // before that index is known.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       logic [MismatchWidth-1:0] mismatches;
