@@ -442,17 +442,30 @@ accept-acq-z%:
 # ------------------------------------------------------------------------------
 # Use case one over many random sectors at 26 dB, after make tb_top (outside
 # CI). Every failed sector is explained in the log and the run fails on any.
+# Modes: spindle keeps a zone's offset while it is read, run8 reads zones in
+# runs of eight sectors with an offset of its own each, and preset8 does so
+# with CTRL.PRESET_ON_READ set. make -j runs the seeds and modes together.
 # ------------------------------------------------------------------------------
 UC1_SECTORS ?= 1000
-UC1_SEED    ?= 1
-UC1_LOG      = $(BUILD)/uc1/accept_s$(UC1_SEED)_n$(UC1_SECTORS).log
+UC1_SEEDS   ?= 1
+UC1_MODES   ?= spindle run8 preset8
+uc1_args_spindle :=
+uc1_args_run8    := +uc1_run=8 +uc1_new_offset
+uc1_args_preset8 := +uc1_run=8 +uc1_new_offset +uc1_preset
+UC1_RUNS     = $(foreach mode,$(UC1_MODES),$(foreach seed,$(UC1_SEEDS),accept-uc1-$(mode)-s$(seed)))
 
-accept-uc1:
+accept-uc1: $(UC1_RUNS)
+
+accept-uc1-%:
 	@mkdir -p $(BUILD)/uc1
-	$(BUILD)/sim/tb_top/Vtb_top +test=uc1_random +seed=$(UC1_SEED) +sectors=$(UC1_SECTORS) \
-	    +keep_going +max_cycles=200000000 > $(UC1_LOG) 2>&1; \
-	grep -E "^(EXPLAIN|UC1|latency|TEST)" $(UC1_LOG); \
-	grep -q "TEST PASSED uc1_random" $(UC1_LOG)
+	@mode=$(word 1,$(subst -s, ,$*)); seed=$(word 2,$(subst -s, ,$*)); \
+	log=$(BUILD)/uc1/accept_$${mode}_s$${seed}_n$(UC1_SECTORS).log; \
+	case $$mode in spindle) args="$(uc1_args_spindle)";; run8) args="$(uc1_args_run8)";; \
+	    preset8) args="$(uc1_args_preset8)";; *) echo "unknown mode $$mode"; exit 1;; esac; \
+	$(BUILD)/sim/tb_top/Vtb_top +test=uc1_random +seed=$$seed +sectors=$(UC1_SECTORS) $$args \
+	    +keep_going +max_cycles=200000000 > $$log 2>&1; \
+	grep -E "^(EXPLAIN|UC1|latency|TEST)" $$log | sed "s/^/$$mode s$$seed: /"; \
+	grep -q "TEST PASSED uc1_random" $$log
 
 # ------------------------------------------------------------------------------
 # Synthesis and static timing on ASAP7 (outside CI)

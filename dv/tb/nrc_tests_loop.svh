@@ -752,6 +752,8 @@ class nrc_test_uc1_random extends nrc_loop_test;
     bit        offset_given;
     bit        gate_given;
     bit        float_check;
+    int        run_length = 1;
+    bit        new_offset;
     string     directory = "build/ber";
     string     record;
     int        record_file;
@@ -764,6 +766,10 @@ class nrc_test_uc1_random extends nrc_loop_test;
     if (fixed_zone >= Zones) fail_test($sformatf("+uc1_zone=%0d out of range", fixed_zone));
 
     void'($value$plusargs("sectors=%d", sectors));
+    void'($value$plusargs("uc1_run=%d", run_length));
+    new_offset = $test$plusargs("uc1_new_offset");
+    if ($test$plusargs("uc1_preset")) preset_on_read = 1'b1;
+    if (run_length < 1) fail_test($sformatf("+uc1_run=%0d must be 1 or more", run_length));
     void'($value$plusargs("trace_sector=%d", trace));
     void'($value$plusargs("tail_snr=%f", tail_snr));
     tolerate_errors = $test$plusargs("keep_going");
@@ -771,9 +777,15 @@ class nrc_test_uc1_random extends nrc_loop_test;
     snr_db = use_snr;
     setup_loops(case_name, gains_name);
     env.scoreboard.check_latency = 1'b1;
+    // zones in runs of run_length sectors, every zone in the first runs
     for (int z = 0; z < Zones; z++) order.push_back(z);
     order.shuffle();
-    while (order.size() < sectors) order.push_back(nrc_random::range(0, Zones - 1));
+    while (order.size() * run_length < sectors) order.push_back(nrc_random::range(0, Zones - 1));
+    if (run_length > 1) begin
+      int runs[$] = order;
+      order.delete();
+      foreach (runs[r]) for (int k = 0; k < run_length; k++) order.push_back(runs[r]);
+    end
     if (fixed_zone >= 0) foreach (order[i]) order[i] = fixed_zone;
 
     if (float_check) begin
@@ -785,7 +797,8 @@ class nrc_test_uc1_random extends nrc_loop_test;
       write_channel_line(record_file, -1);
     end
 
-    // A zone keeps its frequency offset while it is read, as a spindle would.
+    // A zone keeps its frequency offset while it is read, as a spindle would,
+    // unless every sector is written with its own offset
     for (int i = 0; i < sectors; i++) begin
       nrc_sector_plan plan;
       string          what;
@@ -793,8 +806,8 @@ class nrc_test_uc1_random extends nrc_loop_test;
       env.wait_quiet();
       sector_bits = nrc_random::range(512, 4096);
       program_sync();
-      if (i == 0 || order[i] != zone) begin
-        select_loop_zone(order[i]);
+      if (i == 0 || order[i] != zone || new_offset) begin
+        if (i == 0 || order[i] != zone) select_loop_zone(order[i]);
         offset = offset_given ? fixed_offset / 100.0 : random_offset(0.004);
       end
       plan = loop_plan(ExpectGood, offset, gate_given ? fixed_gate : random_offset(8.0));
