@@ -113,6 +113,8 @@ class nrc_slot_event;
   int               fit_psi     [$];
   longint           fit_first;
   int               fit_size;
+  longint           held_offset;
+  bit               held_deferred;
   // refinement of the load event above
   nrc_slot_event    refined_load;
   longint           refine_word;
@@ -388,7 +390,7 @@ class nrc_model;
     regs[AddrLockWords]   = 32'd32;
     regs[AddrLockThresh]  = 32'h00FF_FFFF;
     regs[AddrPhaseAdj]    = 32'h0;
-    regs[AddrFreqTol]     = 32'd4096;
+    regs[AddrFreqTol]     = 32'd512;
     regs[AddrEqCtrl]      = 32'h0000_0403;
     regs[AddrIrqEnable]   = 32'h0;
     for (int i = 0; i < Taps; i++) regs[AddrEqTap+4*i] = (i == 3) ? 32'd32 : 32'd0;
@@ -547,7 +549,7 @@ class nrc_model;
   endfunction
 
   static function logic [31:0] zone_acq_reset(int z);
-    logic [31:0] gains[16] = '{32'h1E8C00E3, 32'h1EC600C4, 32'h1EC900B0, 32'h1EC00095, 32'h1EBA01FF, 32'h1EA40096, 32'h1E9C01FC, 32'h1E8C01E3, 32'h1E8C01CA, 32'h1FCB01C5, 32'h1FDE01A0, 32'h1FC9018F, 32'h1FA3018C, 32'h1FA202E8, 32'h1F8A02EF, 32'h1F9902C3};
+    logic [31:0] gains[16] = '{32'h1D8C1FAA, 32'h1DC61F93, 32'h1DC91F84, 32'h1DC000E0, 32'h1DBA00BF, 32'h1EF600BC, 32'h1EEA009E, 32'h1ED2008E, 32'h1ED201FD, 32'h1E9801F6, 32'h1EA701C8, 32'h1E9701B3, 32'h1FF501AF, 32'h1FF30191, 32'h1FCF0195, 32'h1FE602F4};
     return gains[z];
   endfunction
 
@@ -1469,17 +1471,28 @@ class nrc_model;
     end
   endfunction
 
-  // The slot runs at clamp(B + (F >>> 8) + kick), and F = dF' applies from
-  // the next slot.
+  // The slot runs at clamp(B + (F >>> 8) + kick), and the new F applies from
+  // the next slot. After a held start the refinement takes H back when dF'
+  // lies within FREQ_TOL of it.
   function void do_refine(nrc_slot_event e, longint t);
-    longint step_now = longint'(base) + (freq >>> 8) + e.refine_kick;
+    nrc_slot_event load = e.refined_load;
+    longint        step_now = longint'(base) + (freq >>> 8) + e.refine_kick;
+    longint        tolerance = longint'(regs[AddrFreqTol][15:0]) <<< 8;
+    longint        distance = load.held_offset - e.freq_refined;
+    bit            take_held;
+
+    if (distance < 0) distance = -distance;
+    take_held = load.held_deferred && distance <= tolerance;
     refine_kick_now = e.refine_kick;
     refine_now = 1;
     freq_set_pending = 1;
-    freq_next = nrc_sat(e.freq_refined, 32);
+    freq_next = nrc_sat(take_held ? load.held_offset : e.freq_refined, 32);
     last_load_refined = 1;
+    if (take_held) last_load_held = 1;
     refine_load = null;
     loads[$].refined = 1;
+    loads[$].refine_held = take_held;
+    loads[$].refine_freq_add = int'(e.freq_refined);
     loads[$].refine_word = e.refine_word;
     loads[$].refine_slot = t;
     loads[$].refine_sigma = int'(e.refine_sigma);
@@ -1554,12 +1567,18 @@ class nrc_model;
     load.required = e.required;
     load.rho = e.rho;
     load.freq_add = int'(e.freq_measured);
+    load.held_offset = held_offset;
     load.step = clamp_step(longint'(base) + (freq >>> 8));
     load.phase = int'((longint'(e.rho) * load.step) >> 16);
+
+    // With a nonzero REFINE a held start loads the measurement, and the
+    // refinement makes the comparison with dF'.
     if (distance < 0) distance = -distance;
     if (load.resume) load.held = 1;
-    else if (!current_held) load.held = 0;
+    else if (!current_held || current.refine_windows() > 0) load.held = 0;
     else load.held = distance <= tolerance;
+    e.held_offset = held_offset;
+    e.held_deferred = !load.resume && current_held && current.refine_windows() > 0;
     load.step_after = load.step;
     load.refinable = !load.held && current.refine_windows() > 0;
     load.refined = 0;
@@ -1568,6 +1587,8 @@ class nrc_model;
     load.refine_sigma = 0;
     load.refine_dpsi = 0;
     load.refine_kick = 0;
+    load.refine_freq_add = 0;
+    load.refine_held = 0;
     load.freq_refined = 0;
     load.refine_step = 0;
     load.refine_step_after = 0;
@@ -1877,8 +1898,9 @@ class nrc_model;
       end
 
       case (frame_phase)
-        // A mark counts only from the found index of its part on. A part
-        // without a found index waits for its end and then has no mark.
+        // A mark counts only from MarkGuard bits after the found index of its
+        // part on. A part without a found index waits for its end and then
+        // has no mark.
         FrameSearch: begin
           longint base_index = (frame_part == 0) ? attempt.start : attempt.resume;
           longint found = attempt.found[frame_part];
@@ -1890,7 +1912,7 @@ class nrc_model;
             finish_packet(attempt, 1, cause);
             continue;
           end
-          if (mark_next < found) mark_next = found;
+          if (mark_next < found + MarkGuard) mark_next = found + MarkGuard;
           result = search_mark(attempt, base_index, cause);
           if (result == 0) return;
           if (result == 2) begin

@@ -80,6 +80,7 @@ package nrc_model_pkg;
   localparam int RefineMax   = 4;
   localparam int RefineDelay = 13;
   localparam int KickLimit   = 4096;
+  localparam int MarkGuard   = 11;
   localparam int AngleBits   = 16;
   localparam int ToneBits    = 24;
 
@@ -146,12 +147,13 @@ package nrc_model_pkg;
   // ===========================================================================
   // One NCO load from the preamble. held tells whether the load kept B and F,
   // skip is 1 when the fit left out the run's first window, freq_add is the
-  // measured offset dF relative to the zone step, and
-  // step_after is clamp(B + (F >>> 8)) from the next slot on. A refinable
-  // load sets F = dF with a nonzero REFINE. A refined one also gives the
-  // refinement's word and slot, the refit slope, the phase step dpsi and its
-  // kick, the refined offset dF', the step of the refinement slot and the
-  // step from the slot after it.
+  // measured offset dF relative to the zone step, held_offset is H from B and
+  // F before the load, and step_after is clamp(B + (F >>> 8)) from the next
+  // slot on. A refinable load sets F = dF with a nonzero REFINE. A refined
+  // one also gives the refinement's word and slot, the refit slope, the phase
+  // step dpsi and its kick, the refined offset dF', whether the refinement
+  // took H back, the F it set, the step of the refinement slot and the step
+  // from the slot after it.
   // ===========================================================================
   typedef struct {
     longint      word;
@@ -168,6 +170,7 @@ package nrc_model_pkg;
     int          required;
     int          rho;
     int          freq_add;
+    longint      held_offset;
     int unsigned step;
     int unsigned step_after;
     int unsigned phase;
@@ -178,6 +181,8 @@ package nrc_model_pkg;
     int          refine_sigma;
     int          refine_dpsi;
     int          refine_kick;
+    int          refine_freq_add;
+    bit          refine_held;
     int          freq_refined;
     int unsigned refine_step;
     int unsigned refine_step_after;
