@@ -14,6 +14,7 @@ module tb_model;
 
   // PR4 with unit taps, from 4096 Ht = (8192, 0) and 256 He = (0, 8192)
   localparam int Pr4Required = 'hA000;
+  localparam int GuardBits = 11;
 
   // ===========================================================================
   // Result bookkeeping
@@ -699,7 +700,7 @@ module tb_model;
       mask.push_back(32'h3FF);
     end
     addr.push_back('h068);
-    reset.push_back(4096);
+    reset.push_back(512);
     mask.push_back(32'hFFFF);
     addr.push_back('h06C);
     reset.push_back(32'h403);
@@ -741,22 +742,22 @@ module tb_model;
       int windows_reset[16] = '{10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6};
       int refine_reset[16] = '{4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1};
       logic [31:0] acq_reset[16] = '{
-          32'h1E8C_00E3,
-          32'h1EC6_00C4,
-          32'h1EC9_00B0,
-          32'h1EC0_0095,
-          32'h1EBA_01FF,
-          32'h1EA4_0096,
-          32'h1E9C_01FC,
-          32'h1E8C_01E3,
-          32'h1E8C_01CA,
-          32'h1FCB_01C5,
-          32'h1FDE_01A0,
-          32'h1FC9_018F,
-          32'h1FA3_018C,
-          32'h1FA2_02E8,
-          32'h1F8A_02EF,
-          32'h1F99_02C3
+          32'h1D8C_1FAA,
+          32'h1DC6_1F93,
+          32'h1DC9_1F84,
+          32'h1DC0_00E0,
+          32'h1DBA_00BF,
+          32'h1EF6_00BC,
+          32'h1EEA_009E,
+          32'h1ED2_008E,
+          32'h1ED2_01FD,
+          32'h1E98_01F6,
+          32'h1EA7_01C8,
+          32'h1E97_01B3,
+          32'h1FF5_01AF,
+          32'h1FF3_0191,
+          32'h1FCF_0195,
+          32'h1FE6_02F4
       };
       logic [31:0] trk_reset[16] = '{
           32'h008C_00E3,
@@ -841,6 +842,7 @@ module tb_model;
     int          gap_words;
     int          servo_lead;
     int          preamble_offset;
+    int          preamble_bits;
     bit          with_mark;
     int          mark_errors;
     bit          zero_data;
@@ -985,8 +987,8 @@ module tb_model;
     longint j = start + plan.preamble_offset;
     bit     flips                            [$];
 
-    for (int i = 0; i < 128; i++) nrz[j+i] = (i % 4) < 2;
-    j += 128;
+    for (int i = 0; i < plan.preamble_bits; i++) nrz[j+i] = (i % 4) < 2;
+    j += plan.preamble_bits;
 
     if (plan.with_mark) begin
       for (int i = 0; i < length; i++) flips.push_back(0);
@@ -1138,11 +1140,14 @@ module tb_model;
       record_t rec = records[r];
       plan_t   plan = plans[rec.plan];
       longint  mark = -1;
+      longint  first_mark = rec.start + rec.win_lo;
       int      early = rec.servo_end ? 4 : 3;
       int      cause;
       bit      bad;
 
-      for (longint m = rec.start + rec.win_lo; m <= rec.start + rec.win_hi; m++) begin
+      // the found index of a preset-mode attempt is B
+      if (first_mark < rec.start + GuardBits) first_mark = rec.start + GuardBits;
+      for (longint m = first_mark; m <= rec.start + rec.win_hi; m++) begin
         int distance = 0;
         if (m + rec.length > rec.stop) break;
         for (int i = 0; i < rec.length; i++) begin
@@ -1230,6 +1235,7 @@ module tb_model;
     plan.gap_words = gap_words;
     plan.servo_lead = 0;
     plan.preamble_offset = preamble_offset;
+    plan.preamble_bits = 128;
     plan.with_mark = with_mark;
     plan.mark_errors = 0;
     plan.zero_data = 0;
@@ -1381,6 +1387,18 @@ module tb_model;
     plan = plan_of(60, 1, 1, 400, 2, 1);
     plan.mark_errors = 3;
     plan.zero_data = 1;
+    plans.push_back(plan);
+
+    // SYNC_WIN.LO 0 leaves the mark guard as the floor, a mark at B + 10
+    // is passed over and one at B + 11 is taken
+    plan = plan_of(200, 0, 1, 400, 2, 1);
+    plan.preamble_bits = GuardBits - 1;
+    plan.zero_data = 1;
+    plan.write_addr = 'h01C;
+    plan.write_data = 32'h0100_0000;
+    plans.push_back(plan);
+    plan = plan_of(60, 0, 1, GuardBits + 16 + 1000 + 16, 0, 0);
+    plan.preamble_bits = GuardBits;
     plans.push_back(plan);
 
     // window edges, mark at B + 130
@@ -2718,6 +2736,116 @@ module tb_model;
   endtask
 
   // ===========================================================================
+  // Mark guard after a loop-mode find
+  // ===========================================================================
+  // Zone 0 with SYNC_WIN.LO at zero, so that only the guard keeps the search
+  // off the bits after the found index. With split set the guarded part is
+  // the second one, after the resume. Returns the found index of that part
+  // and the written bit that the NCO places there.
+  task automatic guard_run(bit split, int preamble_bits, bit zero_data, output longint found,
+                           output longint written);
+    real           period = zone_period(0) * 1.002;
+    int            start = 40;
+    int            servo_word = start + int'((128 + 16 + 200 + 100) * period / 8.0);
+    int            resume_word = servo_word + 25;
+    rc_track       track;
+    nrc_load_t     load;
+    nrc_word_obs_t entry;
+    real           position;
+
+    start_medium();
+    setup_loop(0, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h01C, 32'h0100_0000);
+    model.reg_write('h020, split ? 500 : 300);
+    model.reg_write('h024, split ? 200 : 0);
+
+    if (split) begin
+      rc_track first_part = new(8.0 * start - 4.4 * period, period);
+      first_part.write_preamble(128);
+      first_part.write_mark(Mark, 16);
+      first_part.write_data(200, 1);
+      first_part.write_data(120, 0);
+      first_part.to_time = 8.0 * servo_word;
+      tracks.push_back(first_part);
+      track = new(8.0 * resume_word - 3.7 * period, period);
+    end else begin
+      track = new(8.0 * start - 4.4 * period, period);
+    end
+    track.write_preamble(preamble_bits);
+    track.write_mark(Mark, 16);
+    if (zero_data) begin
+      repeat (300) begin
+        track.data.push_back(0);
+        track.write_bit(0);
+      end
+    end else begin
+      track.write_data(300, 1);
+    end
+    track.write_data(40, 0);
+    tracks.push_back(track);
+
+    drive_medium(start, 0, 0);
+    if (split) begin
+      drive_medium(servo_word - start, 1, 0);
+      drive_medium(resume_word - servo_word, 1, 1);
+    end
+    drive_medium(int'((preamble_bits + 16 + 340) * period / 8.0), 1, 0);
+    drive_medium(100, 0, 0);
+
+    found = -1;
+    written = -1;
+    check(model.loads.size() == 1 + split, $sformatf(
+          "mark guard: %0d loads, split %0d", model.loads.size(), split));
+    if (model.loads.size() != 1 + split) return;
+    load = model.loads[split];
+    entry = model.word_log[load.slot];
+    position = 8.0 * real'(entry.word) + real'(entry.phase) / StepUnit;
+    found = load.first_bit;
+    written = longint'($floor((position - track.origin) / period + 0.5));
+  endtask
+
+  // The mark starts 10 bits after the found index, inside the guard, with
+  // zeros after it, so the search finds nothing. At 11 bits it is taken.
+  task automatic check_mark_guard(bit split);
+    string  label = split ? "mark guard after a resume" : "mark guard";
+    longint found;
+    longint written;
+    longint probe_found;
+    longint probe_written;
+    bit     bits          [$];
+    bit     bad;
+    int     cause;
+
+    guard_run(split, 200, 0, probe_found, probe_written);
+    check(probe_found >= 0, $sformatf("%s: no found index", label));
+    if (probe_found < 0) return;
+
+    for (int gap = GuardBits - 1; gap <= GuardBits; gap++) begin
+      string what = $sformatf("%s, mark at found + %0d", label, gap);
+      bit    taken = gap >= GuardBits;
+      int    expected_bits = taken ? (split ? 500 : 300) : (split ? 200 : 0);
+      int    wrong = 0;
+
+      // The unit tap g3 delays the detected bits by three, so data bit i
+      // comes from the written bit that the NCO places at i - 3.
+      guard_run(split, int'(probe_written) + gap - 3, !taken, found, written);
+      check(found == probe_found && written == probe_written, $sformatf(
+            "%s: found index %0d at written bit %0d, %0d and %0d before", what, found, written,
+            probe_found, probe_written));
+      check(packets_in_model() == 1, $sformatf("%s: %0d packets", what, packets_in_model()));
+      packet_bits(0, bits, bad, cause);
+      check(bits.size() == expected_bits && bad == !taken &&
+            cause == (taken ? CauseNone : CauseSyncMiss), $sformatf(
+            "%s: %0d bits, bad %0d, cause %0d", what, bits.size(), bad, cause));
+      foreach (bits[j]) begin
+        if (split) wrong += bits[j] != ((j < 200) ? tracks[0].data[j] : tracks[1].data[j-200]);
+        else wrong += bits[j] != tracks[0].data[j];
+      end
+      check(wrong == 0, $sformatf("%s: %0d wrong bits", what, wrong));
+    end
+  endtask
+
+  // ===========================================================================
   // Split sectors that end early or have no split
   // ===========================================================================
   function automatic rc_track split_track(int start, real period, int data_bits);
@@ -2943,6 +3071,117 @@ module tb_model;
               "held frequency: packet %0d, %0d bits, cause %0d", p, bits.size(), cause));
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Held start decided at the load or at its refinement
+  // ===========================================================================
+  // The first sector starts without the frequency flag and every later one
+  // starts held. With REFINE zero a held load compares H with dF. Otherwise
+  // the load sets B = S_z and F = dF, and its refinement sets F = sat_32(H)
+  // when dF' lies within FREQ_TOL of H, else F = dF'. take_held holds the
+  // decision each held sector is built for.
+  task automatic check_held_refinement(string label, int refine, real offsets[$],
+                                       bit take_held[$]);
+    int unsigned zone_step = nrc_model::zone_step_reset(2);
+    longint      square = (longint'(zone_step) * zone_step) >> 20;
+    longint      tolerance;
+    bit          bits      [$];
+    bit          bad;
+    int          cause;
+
+    label = $sformatf("held start, %s", label);
+    start_medium();
+    setup_loop(2, 0, 3, hit_threshold(16), AcqGains, TrkGains);
+    model.reg_write('h144, model.reg_read('h144) | (32'(refine) << 28));
+    model.reg_write('h020, 300);
+    tolerance = longint'(model.reg_read('h068)) << 8;
+    check(tolerance == 512 << 8, $sformatf("%s: FREQ_TOL %0d", label, model.reg_read('h068)));
+
+    read_sector(zone_period(2) * (1.0 + offsets[0]), 40, 300, 340);
+    drive_medium(100, 0, 0);
+    for (int i = 1; i < offsets.size(); i++) begin
+      string       what = $sformatf("%s, sector %0d", label, i);
+      longint      held_offset;
+      longint      measured;
+      longint      distance;
+      longint      freq_after;
+      bit          decided;
+      nrc_load_t   load;
+      logic [31:0] status;
+
+      // B and F stand still from here to the load
+      check(model.freq_valid, $sformatf("%s: no frequency flag", what));
+      held_offset = ((longint'(model.base) - longint'(zone_step)) <<< 8) + model.freq;
+      read_sector(zone_period(2) * (1.0 + offsets[i]), 0, 300, 340);
+      drive_medium(100, 0, 0);
+      status = model.reg_read('h080);
+      check(model.loads.size() == i + 1, $sformatf("%s: %0d loads", what, model.loads.size()));
+      if (model.loads.size() != i + 1) return;
+      load = model.loads[i];
+      check(load.start_held && load.held_offset == held_offset, $sformatf(
+            "%s: start held %0d, H %0d, expected %0d", what, load.start_held, load.held_offset,
+            held_offset));
+
+      if (refine == 0) begin
+        distance = held_offset - load.freq_add;
+        decided  = ((distance < 0) ? -distance : distance) <= tolerance;
+        check(load.held == decided && !load.refinable && !load.refined, $sformatf(
+              "%s: load held %0d, refinable %0d, refined %0d", what, load.held, load.refinable,
+              load.refined));
+        check(status[8] == decided && !status[9], $sformatf("%s: STATUS 0x%h", what, status));
+        freq_after = decided ? held_offset : load.freq_add;
+        check(load.step_after == nrc_model::clamp_step(
+              longint'(zone_step) + (freq_after >>> 8)), $sformatf(
+              "%s: step 0x%h after the load", what, load.step_after));
+      end else begin
+        measured = -((square * load.refine_sigma) >>> 12);
+        distance = held_offset - measured;
+        decided  = ((distance < 0) ? -distance : distance) <= tolerance;
+        freq_after = decided ? nrc_sat(held_offset, 32) : measured;
+        check(!load.held && load.refinable && load.refined, $sformatf(
+              "%s: load held %0d, refinable %0d, refined %0d", what, load.held, load.refinable,
+              load.refined));
+        check(load.step_after == nrc_model::clamp_step(
+              longint'(zone_step) + (longint'(load.freq_add) >>> 8)) &&
+              model.word_log[load.slot+1].freq == load.freq_add, $sformatf(
+              "%s: step 0x%h and F %0d after the load, dF %0d", what, load.step_after,
+              model.word_log[load.slot+1].freq, load.freq_add));
+        check(load.refine_freq_add == measured && load.refine_held == decided &&
+              load.freq_refined == freq_after, $sformatf(
+              "%s: dF' %0d, took H %0d, F %0d, expected %0d, %0d and %0d", what,
+              load.refine_freq_add, load.refine_held, load.freq_refined, measured, decided,
+              freq_after));
+        check(model.word_log[load.refine_slot+1].freq == int'(freq_after) &&
+              model.word_log[load.refine_slot+1].step == nrc_model::clamp_step(
+              longint'(zone_step) + (freq_after >>> 8)), $sformatf(
+              "%s: F %0d and step 0x%h after the refinement", what,
+              model.word_log[load.refine_slot+1].freq, model.word_log[load.refine_slot+1].step));
+        check(status[8] == decided && status[9], $sformatf("%s: STATUS 0x%h", what, status));
+      end
+      check(decided == take_held[i], $sformatf(
+            "%s: distance %0d against FREQ_TOL << 8 = %0d", what, distance, tolerance));
+      $display("[tb_model] %s: H %0d, distance %0d, held %0d", what, held_offset, distance,
+               decided);
+    end
+
+    check(packets_in_model() == offsets.size(), $sformatf(
+          "%s: %0d packets", label, packets_in_model()));
+    for (int p = 0; p < offsets.size() && p < packets_in_model(); p++) begin
+      int wrong = 0;
+      packet_bits(p, bits, bad, cause);
+      foreach (bits[j]) wrong += bits[j] != tracks[p].data[j];
+      check(!bad && bits.size() == 300 && wrong == 0, $sformatf(
+            "%s: packet %0d, %0d bits, %0d wrong, cause %0d", label, p, bits.size(), wrong, cause));
+    end
+  endtask
+
+  // The sector after a taken-back one lies 0.3 % away, so its load must
+  // write LOAD_HELD back to zero.
+  task automatic check_held_refinements();
+    check_held_refinement("REFINE 4", 4, '{0.002, 0.002, -0.001}, '{0, 1, 0});
+    check_held_refinement("REFINE 1", 1, '{-0.002, -0.002, 0.001}, '{0, 1, 0});
+    check_held_refinement("REFINE 0", 0, '{0.002, 0.002, -0.001}, '{0, 1, 0});
   endtask
 
   // ===========================================================================
@@ -4149,7 +4388,10 @@ module tb_model;
       check_split_sector(15, 11, 401, 1000, 5);
       check_split_sector(6, 4, 650, 1300, 2);
       check_split_ends();
+      check_mark_guard(0);
+      check_mark_guard(1);
       check_held_frequency();
+      check_held_refinements();
       check_gain_loop();
       check_gain_limits();
       check_latched_zone();
