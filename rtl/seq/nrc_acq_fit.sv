@@ -52,9 +52,11 @@ module nrc_acq_fit
     output logic signed  [      FreqWidth-1:0] freq_o,
     output logic                               in_tol_o,
     output logic         [RefineWordWidth-1:0] refine_words_o,
-    // refinement of slot R+13, the kick in cycle c_R+12 and dF' in c_R+13
+    // refinement of slot R+13, the kick in cycle c_R+12 and the rest in c_R+13
     output logic signed  [      KickWidth-1:0] kick_o,
-    output logic signed  [      FreqWidth-1:0] refine_freq_o
+    output logic signed  [      FreqWidth-1:0] refine_freq_o,
+    output logic                               refine_in_tol_o,
+    output logic signed  [      FreqWidth-1:0] held_freq_o
 );
 
   localparam int unsigned MaxWindows = (1 << WinCountWidth) - 1;
@@ -614,7 +616,8 @@ module nrc_acq_fit
   assign sigma       = sigma_t'(slope_sum_q >>> 16);
   assign mean        = angle_t'(mean_sum_q >>> 16);
   assign drift       = DriftWidth'(sigma) * DriftWidth'(distance_q);
-  // H = ((B - S_z) << 8) + F
+  // H = ((B - S_z) << 8) + F is held from the load to its refinement,
+  // because the load replaces B and F before the refinement compares H with dF'.
   assign held_offset = (HeldWidth'(base_offset_q) <<< FreqShift) + HeldWidth'(freq_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -630,7 +633,9 @@ module nrc_acq_fit
       stage_2_q <= stage_1_q;
       // rho = 4*D mod 2^16 needs only the low 14 bits of D
       rho_q <= RhoWidth'(offset_q - mean - angle_t'(drift >>> (win32_i ? 5 : 4)));
-      held_q <= held_offset;
+      if (stage_1_q) begin
+        held_q <= held_offset;
+      end
       high_part_q <= HighPartWidth'(sigma) * HighPartWidth'($signed(
           {1'b0, square_q[SquareWidth-1:SquareSplit]}
       ));
@@ -794,13 +799,16 @@ module nrc_acq_fit
   end
 
   // ===========================================================================
-  // Kick and dF' of the refinement (stages 2 and 3, c_R+10 and c_R+11)
+  // Kick, dF' and held test of the refinement (stages 2 and 3, c_R+10 and c_R+11)
   // ===========================================================================
   // The refined fit's sigma' and mean' take the load's sums stage and its
-  // drift product, and dF' takes the load's path to freq_q. Stage 2 forms
-  // -dpsi, with psi_R - psi_R' from the load line, and stage 3 the kick.
+  // drift product, and dF' and the test of |H - dF'| take the load's path to
+  // freq_q and in_tol_q. Stage 2 forms -dpsi, with psi_R - psi_R' from the
+  // load line, and stage 3 the kick.
   localparam logic signed [AngleWidth-1:0] NegStepMax = 16'sd4096;
   localparam logic signed [AngleWidth-1:0] NegStepMin = -16'sd4095;
+  localparam logic signed [FreqWidth-1:0] FreqMax = {1'b0, {(FreqWidth - 1) {1'b1}}};
+  localparam logic signed [FreqWidth-1:0] FreqMin = {1'b1, {(FreqWidth - 1) {1'b0}}};
 
   angle_t                             refine_step;
   logic signed [    NegStepWidth-1:0] neg_step;
@@ -809,6 +817,9 @@ module nrc_acq_fit
   logic signed [KickProductWidth-1:0] kick_shifted;
   logic signed [       KickWidth-1:0] kick_q;
   logic signed [       FreqWidth-1:0] refine_freq_q;
+  logic                               refine_in_tol_q;
+  logic signed [       FreqWidth-1:0] held_freq;
+  logic signed [       FreqWidth-1:0] held_freq_q;
   logic                               refine_2_q;
   logic                               refine_3_q;
 
@@ -831,26 +842,43 @@ module nrc_acq_fit
   )) * KickProductWidth'(neg_step_q) + KickProductWidth'((1 << RefineShift) - 1);
   assign kick_shifted = kick_product >>> RefineShift;
 
+  // sat_32(H)
+  always_comb begin
+    if (held_q > HeldWidth'(FreqMax)) begin
+      held_freq = FreqMax;
+    end else if (held_q < HeldWidth'(FreqMin)) begin
+      held_freq = FreqMin;
+    end else begin
+      held_freq = FreqWidth'(held_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      neg_step_q    <= '0;
-      kick_q        <= '0;
-      refine_freq_q <= '0;
-      refine_2_q    <= 1'b0;
-      refine_3_q    <= 1'b0;
+      neg_step_q      <= '0;
+      kick_q          <= '0;
+      refine_freq_q   <= '0;
+      refine_in_tol_q <= 1'b0;
+      held_freq_q     <= '0;
+      refine_2_q      <= 1'b0;
+      refine_3_q      <= 1'b0;
     end else begin
       refine_2_q <= refine_1_q;
       refine_3_q <= refine_2_q;
       neg_step_q <= neg_step;
       kick_q     <= KickWidth'(kick_shifted);
       if (refine_3_q) begin
-        refine_freq_q <= freq_q;
+        refine_freq_q   <= freq_q;
+        refine_in_tol_q <= in_tol_q;
+        held_freq_q     <= held_freq;
       end
     end
   end
 
-  assign kick_o        = kick_q;
-  assign refine_freq_o = refine_freq_q;
+  assign kick_o          = kick_q;
+  assign refine_freq_o   = refine_freq_q;
+  assign refine_in_tol_o = refine_in_tol_q;
+  assign held_freq_o     = held_freq_q;
 
   // ===========================================================================
   // Assertions

@@ -980,7 +980,9 @@ module nrc_acq_front
       .in_tol_o       (fit_o.in_tol),
       .refine_words_o (fit_o.refine_words),
       .kick_o         (fit_o.kick),
-      .refine_freq_o  (fit_o.refine_freq)
+      .refine_freq_o  (fit_o.refine_freq),
+      .refine_in_tol_o(fit_o.refine_in_tol),
+      .held_freq_o    (fit_o.held_freq)
   );
 
   // ===========================================================================

@@ -59,9 +59,11 @@ package nrc_acq_pkg;
     logic [StepWidth-1:0]        phase;
     logic signed [FreqWidth-1:0] freq;
     logic                        in_tol;
-    logic [RefineWordWidth-1:0]  refine_words;  // zero when the load is not refined
+    logic [RefineWordWidth-1:0]  refine_words;   // zero when the load is not refined
     logic signed [KickWidth-1:0] kick;
     logic signed [FreqWidth-1:0] refine_freq;
+    logic                        refine_in_tol;  // |H - dF'| within FREQ_TOL << 8
+    logic signed [FreqWidth-1:0] held_freq;      // sat_32(H) of the load
   } fit_result_t;
 
 endpackage

@@ -99,6 +99,7 @@ module nrc_acq_slot
   logic       [     EpochWidth-1:0] load_epoch_q;
   logic                             kick_taken_q;
   logic                             refine_apply;
+  logic                             refine_held;
   logic                             load_refined_q;
 
   assign open = (state_q != AcqIdle);
@@ -139,7 +140,10 @@ module nrc_acq_slot
   assign can_split  = !split_used_q && (split_bits_q != '0) && (split_bits_q < sector_bits_q);
   assign find       = outcome_i.find && (outcome_i.epoch == tag_i.epoch);
   assign timeout    = outcome_i.timeout && (outcome_i.epoch == tag_i.epoch);
-  assign held_load  = resumed_q || (!fresh_q && fit_i.in_tol);
+
+  // A start that kept the held frequency in a zone with refinement windows
+  // loads dF, and its refinement makes the held decision with dF'.
+  assign held_load  = resumed_q || (!fresh_q && fit_i.in_tol && (fit_i.refine_words == '0));
 
   always_comb begin
     state_d       = state_q;
@@ -323,7 +327,7 @@ module nrc_acq_slot
   assign nco_step_o = (state_q == AcqSearch) ? fit_i.step : attempt_i.zone_step;
   assign freq_clear_o = (begin_attempt && tag_i.fresh) || (find_load && !held_load) || refine_apply;
   assign freq_add_valid_o = (find_load && !held_load) || refine_apply;
-  assign freq_add_o = kick_taken_q ? fit_i.refine_freq : fit_i.freq;
+  assign freq_add_o = !kick_taken_q ? fit_i.freq : refine_held ? fit_i.held_freq : fit_i.refine_freq;
   assign entry_o = begin_attempt || resume;
 
   always_comb begin
@@ -380,10 +384,12 @@ module nrc_acq_slot
   // A load that sets F = dF with refinement windows keeps its words in Load
   // for K * N / 8 + 2 slots after the load slot, and otherwise for one. The
   // refinement of that load arrives in the cycle of slot s_R - 1, when the
-  // kick enters the step of slot s_R, and sets F = dF' in slot s_R. Both
-  // take flops only, apart from the gate and start of the slot's own word,
-  // which drop them late.
+  // kick enters the step of slot s_R, and sets F in slot s_R. Both take flops
+  // only, apart from the gate and start of the slot's own word, which drop
+  // them late. F becomes sat_32(H) after a start that kept the held frequency
+  // when dF' lies within FREQ_TOL of H, and dF' otherwise.
   assign refinable = !held_load && (fit_i.refine_words != '0);
+  assign refine_held = !fresh_q && fit_i.refine_in_tol;
   assign kick_valid_o = outcome_i.refine && (outcome_i.epoch == load_epoch_q) && refine_pending_q &&
                         (state_q == AcqLoad);
   assign kick_drop_o = kick_valid_o && (gate_event || tag_i.start);
@@ -588,8 +594,12 @@ module nrc_acq_slot
         load_phase_q <= nco_phase_o;
       end
       if (find_load) begin
-        load_mag_q  <= outcome_i.mag;
+        load_mag_q <= outcome_i.mag;
+      end
+      if (find_load) begin
         load_held_q <= held_load;
+      end else if (refine_apply && refine_held) begin
+        load_held_q <= 1'b1;
       end
     end
   end
@@ -611,6 +621,26 @@ module nrc_acq_slot
                       Candidates'(want[3]);
   assign pushed_total = ReserveWidth'(pushed_q) + ReserveWidth'(push_count_o);
 
+  // |sat_32(H) - dF'| of a refinement that took the held frequency back
+  logic signed [FreqWidth+1:0] held_distance;
+  logic        [  FreqWidth:0] held_gap;
+  logic        [  FreqWidth:0] held_limit;
+  logic        [         15:0] freq_tol_q    [2];
+
+  assign held_distance = (FreqWidth + 2)'(fit_i.held_freq) - (FreqWidth + 2)'(fit_i.refine_freq);
+  assign held_gap = (FreqWidth + 1)'(held_distance[FreqWidth+1] ? -held_distance : held_distance);
+  assign held_limit = (FreqWidth + 1)'({freq_tol_q[1], 8'd0});
+
+  // the fit compares with FREQ_TOL two cycles ahead of the refinement slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_tol_q <= '{default: '0};
+    end else begin
+      freq_tol_q[0] <= cfg_i.freq_tol;
+      freq_tol_q[1] <= freq_tol_q[0];
+    end
+  end
+
   `NRC_ASSERT(EventsFitPorts_A, want_count <= Candidates'(EventPorts))
   `NRC_ASSERT(AttemptWithinBudget_A, begin_attempt || (pushed_total <= ReserveWidth'(budget_q)))
   `NRC_ASSERT(RoomMatchesQueue_A, room_q == (used <= ReserveWidth'(EventDepth - AttemptEvents)))
@@ -626,6 +656,12 @@ module nrc_acq_slot
   `NRC_ASSERT(RefineAfterMeasuredLoad_A,
               !refine_apply || (refine_pending_q == 1'b0 && !load_held_q))
   `NRC_ASSERT(RefineOnInactiveWord_A, !refine_apply || (loop_o == LoopOff))
+  `NRC_ASSERT(ResumeLoadNotRefined_A, !(find_load && resumed_q) || (fit_i.refine_words == '0))
+  `NRC_ASSERT(HeldRefineAfterHeldStart_A,
+              !(refine_apply && refine_held) || (!resumed_q && (base_q == zone_step_q)))
+  `NRC_ASSERT(HeldRefineWithinTol_A, !(refine_apply && refine_held) || (held_gap <= held_limit))
+  `NRC_COVER(HeldTakenBack_C, refine_apply && refine_held)
+  `NRC_COVER(HeldRefinedToMeasure_C, refine_apply && !fresh_q && !refine_held)
   `NRC_ASSERT(RefineInsideLoad_A, !refine_apply || !load_exit_q)
   `NRC_ASSERT(KickOnlyBeforeRefineSlot_A,
               !kick_taken_q || refine_apply || gate_event || tag_i.start)

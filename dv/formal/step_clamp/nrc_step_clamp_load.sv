@@ -91,7 +91,9 @@ module nrc_step_clamp_load
       .in_tol_o       (),
       .refine_words_o (),
       .kick_o         (),
-      .refine_freq_o  ()
+      .refine_freq_o  (),
+      .refine_in_tol_o(),
+      .held_freq_o    ()
   );
 
   // ===========================================================================
