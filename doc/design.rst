@@ -410,13 +410,16 @@ following table.
        ``sigma'`` times the squared zone step in two parts
      - The load's drift and squared-step products
    * - ``c_r + 11``
-     - Kick, and ``dF'`` on the load's route to its frequency register
+     - Kick, and ``dF'`` and the test of ``|H - dF'|`` on the load's route
+       to its frequency register and held flag
      - Own, 27 by 14 bits, for the kick
    * - ``c_r + 12``
-     - Kick in place of the proportional term, for the step of slot ``s_R``
+     - Kick in place of the proportional term, for the step of slot ``s_R``.
+       ``dF'``, the held flag and ``sat_32(H)`` registered for the slot part
      - None
    * - ``c_r + 13``
-     - ``F = dF'`` through the integrator load, LOAD_REFINED set
+     - ``F = dF'`` or ``F = sat_32(H)`` through the integrator load,
+       LOAD_REFINED set, LOAD_HELD set when ``H`` is taken back
      - None
 
 The load and its refinement never use the shared stages in the same cycle,
@@ -436,8 +439,23 @@ for the proportional term. A gate event or a start on the word of slot
 selecting a step sum formed beside the kicked one with the proportional
 term in its place. A gate event on the word of slot ``s_R`` makes the NCO
 take the flywheel step, which carries no kick. In slot ``s_R`` the
-refinement is dropped by a gate event or start on its own word, and otherwise loads ``F = dF'``, which the slot part selects from a
-register of the fit one cycle after the kick.
+refinement is dropped by a gate event or start on its own word, and
+otherwise loads the new ``F``, which the slot part selects from registers of
+the fit one cycle after the kick.
+
+A start that kept the held frequency makes its held decision at the load
+only when its search has no refinement windows. With ``K`` not zero the
+slot part treats the load as one that rejected the held frequency, so it
+sets ``B = S_z`` and ``F = dF`` and the load is refinable. The fit registers
+``H`` from ``B`` and ``F`` of the load's stage 1 and keeps it until the next
+find, because the load replaces ``B`` and ``F`` before the refinement needs
+``H``. The refinement's ``dF'`` then passes the load's tolerance test
+against the kept ``H``. After a held start the slot part loads
+``sat_32(H)`` when the test passes and ``dF'`` otherwise, and a refinement
+that loads ``sat_32(H)`` sets LOAD_HELD. A find of the next search cannot
+replace ``H`` before the test, because the refinement windows end before
+the attempt's gate event and a find comes at least two words after the
+start of its search.
 
 Unit runs at the WC corner give the setup slack of the refinement's paths
 listed in the following table. The worst register-to-register path of the
@@ -466,10 +484,19 @@ refinement does not change.
    * - ``nrc_timing_loop``
      - Step register from ``kick_i`` and ``kick_drop_i``
      - +123.9, +485.9
+   * - ``nrc_acq_fit``
+     - Held flag, kept ``H``, ``sat_32(H)`` of the refinement
+     - +773.9, +1,157.3, +2,109.1
+   * - ``nrc_acq_slot``
+     - ``freq_add_o`` and LOAD_HELD, from registers
+     - +1,172.3, +1,988.7
 
 The select ``kick_valid_i`` is decoded from flops of the slot part, so in the
 whole design it reaches the loop filter well before the 1.0 ns that the unit
-run assumes.
+run assumes. The choice between ``dF'`` and ``sat_32(H)`` on ``freq_add_o``
+is made from flops as well, and its path from the fit's registers through
+the slot part takes 209.9 ps of the 500 ps that the two port budgets leave
+in the slot unit run.
 
 Acquisition failures
 --------------------
