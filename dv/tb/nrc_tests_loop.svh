@@ -82,6 +82,9 @@ class nrc_loop_test extends nrc_test_base;
   // WIN_COUNT, replace the zone's windows as well, a third one its DELAY and
   // a fourth one its REFINE. The reset values of
   // ZONE_ACQz and ZONE_TRKz are zero, so a test always programs its gains.
+  // An exponent may be written as -16 to -1 or as its five-bit code, and is
+  // kept as the code, because a negative int would fill every bit above its
+  // field once it is shifted into the register word.
   function void read_loop_gains(string name);
     string path = {case_dir, "/", name};
     int    file = $fopen(path, "r");
@@ -91,9 +94,9 @@ class nrc_loop_test extends nrc_test_base;
     while ($fgets(
         line, file
     ) != 0) begin
-      int          z;
-      int unsigned fields[12];
-      int          count;
+      int z;
+      int fields[12];
+      int count;
       if (line.len() == 0 || line[0] == "#") continue;
       count = field_count(line);
       if (count == 0) continue;
@@ -131,17 +134,30 @@ class nrc_loop_test extends nrc_test_base;
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
-      for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
+      for (int i = 0; i < 8; i += 2) begin
+        int mantissa = fields[i];
+        int exponent = fields[i+1];
+        if (mantissa < 0 || mantissa > 255 || exponent < -16 || exponent > 31)
+          fail_test($sformatf("%s: zone %0d gain %0d %0d beyond its fields", path, z, mantissa,
+                              exponent));
+        zone_table[z][4+i] = mantissa;
+        zone_table[z][5+i] = exponent & 31;
+      end
       if (count >= 11) begin
+        if (fields[8] < 0 || fields[8] > 1 || fields[9] < 0 || fields[9] > 15)
+          fail_test($sformatf("%s: zone %0d WIN32 %0d WIN_COUNT %0d", path, z, fields[8],
+                              fields[9]));
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
       end
       if (count >= 12) begin
-        if (fields[10] > 12) fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
+        if (fields[10] < 0 || fields[10] > 12)
+          fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
         zone_table[z][3] = fields[10];
       end
       if (count == 13) begin
-        if (fields[11] > 7) fail_test($sformatf("%s: zone %0d REFINE %0d", path, z, fields[11]));
+        if (fields[11] < 0 || fields[11] > 7)
+          fail_test($sformatf("%s: zone %0d REFINE %0d", path, z, fields[11]));
         refine_table[z] = fields[11];
       end
       rows++;
