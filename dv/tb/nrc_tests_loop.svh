@@ -436,6 +436,7 @@ class nrc_loop_test extends nrc_test_base;
     int        worst_bit = 0;
     int        slip_bit = 0;
     bit        slipped = 1'b0;
+    bit        slip_in_data;
     real       at_error = 0.0;
     real       load_bit;
     real       phase_error;
@@ -484,6 +485,10 @@ class nrc_loop_test extends nrc_test_base;
     end
     shift = best_shift(packet, plan, shifted_errors);
 
+    // A slip inside the data shifts every later bit, so the best shift of a
+    // long tail says nothing about the mark.
+    slip_in_data = slipped && slip_bit >= 0;
+
     line = {line, $sformatf(", load at preamble bit %.1f", load_bit)};
     line = {
       line, $sformatf(", phase %.3f bit, step %.4f %%", phase_error, 100.0 * frequency_error)
@@ -491,6 +496,7 @@ class nrc_loop_test extends nrc_test_base;
     line = {line, $sformatf(", worst phase %.3f bit at data bit %0d", worst, worst_bit)};
     line = {line, slipped ? $sformatf(", slip at data bit %0d", slip_bit) : ", no slip"};
     if (packet.bad) line = {line, $sformatf(", packet %s", cause_name(packet.cause))};
+    else if (shift != 0 && slip_in_data) line = {line, $sformatf(", data %0d bits off", shift)};
     else if (shift != 0) line = {line, $sformatf(", mark %0d bits off", shift)};
     else line = {line, ", mark found"};
     line = {line, $sformatf(", %0d bit errors", wrong)};
@@ -499,6 +505,7 @@ class nrc_loop_test extends nrc_test_base;
 
     if (packet.bad && packet.cause == 2 && slipped) verdict = "slip before the mark";
     else if (packet.bad) verdict = "bad packet";
+    else if (slip_in_data) verdict = "phase slip";
     else if (shift != 0) verdict = "mark taken at the wrong bit";
     else if (slipped) verdict = "phase slip";
     else if (magnitude(at_error) > 0.08) verdict = "phase excursion";
