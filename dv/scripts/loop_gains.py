@@ -42,6 +42,12 @@ WIN_COUNT_RESET = (10, 8, 8, 8, 8, 7, 7, 7, 7, 7, 6, 6, 6, 6, 6, 6)
 DELAY_RESET = (5, 2, 4, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11, 11, 12, 12)
 REFINE_RESET = (4, 4, 4, 4, 3, 3, 3, 2, 2, 2, 2, 2, 2, 1, 1, 1)
 
+# Acquisition set over the tracking proportional gain and the designed
+# acquisition integral gain, in zones below ACQ_SCALE_SPLIT and from it on
+ACQ_SCALE_SPLIT = 5
+ACQ_SCALE_LOW = (1.5, 2.0)
+ACQ_SCALE_HIGH = (1.25, 1.5)
+
 
 # =============================================================================
 # Case file and zones
@@ -372,6 +378,15 @@ def design_tracking(zone, low, mid, span, k1, args):
     return codes, margin
 
 
+def acquisition_codes(zone, trk_codes, designed):
+    """Acquisition codes from the tracking proportional gain and the designed
+    acquisition integral gain, each scaled by the factor of its zone"""
+    scale_p, scale_i = ACQ_SCALE_LOW if zone < ACQ_SCALE_SPLIT else ACQ_SCALE_HIGH
+    kp = quantize_gain(scale_p * gain_value(*trk_codes[0], STEP_FRAC) * 2.0**STEP_FRAC, 0)
+    ki = quantize_gain(scale_i * gain_value(*designed[1], FREQ_FRAC) * 2.0**FREQ_FRAC, 0)
+    return kp, ki
+
+
 def jitter(zone, codes, detectors):
     """Linear rms jitter in bits from the word-sum noise, worst target"""
     worst = 0.0
@@ -426,6 +441,101 @@ def required_error(zone, measured):
 
 
 # =============================================================================
+# Check of given sets
+# =============================================================================
+def read_gains(path):
+    """Acquisition and tracking codes per zone from a +loop_gains file, with
+    exponents written as -16 to -1 or as their five-bit codes"""
+    def exponent(text):
+        value = int(text)
+        return value - (1 << EXPONENT_BITS) if value > EXPONENT_MAX else value
+
+    sets = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            acq = ((int(fields[1]), exponent(fields[2])), (int(fields[3]), exponent(fields[4])))
+            trk = ((int(fields[5]), exponent(fields[6])), (int(fields[7]), exponent(fields[8])))
+            sets[int(fields[0])] = (acq, trk)
+    return sets
+
+
+def read_kd_table(path):
+    """Detector gains per zone from the design notes' table (EPR4 and PR4
+    at 20, 26 and 30 dB)"""
+    table = {}
+    row = None
+    inside = False
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if text == "- EPR4 20 dB":
+                inside = True
+            elif inside and text.startswith("* - "):
+                row = int(text[4:])
+                table[row] = []
+            elif inside and row is not None and text.startswith("- "):
+                table[row].append(float(text[2:]))
+            elif inside and text and not text.startswith(("*", "-")) and table:
+                break
+    return table
+
+
+class TableDetector:
+    def __init__(self, kd):
+        self.kd = kd
+        self.curve = None
+
+
+def check_zone(zone, args, cases, sets, table):
+    """Smallest phase margins and pull-in of one zone's given sets"""
+    acq_codes, trk_codes = sets[zone]
+    if table:
+        span = [TableDetector(table[zone][i]) for i in (0, 1, 4, 5)]
+        return {"zone": zone, "acq_margin": worst_margin(zone, acq_codes, span),
+                "trk_margin": worst_margin(zone, trk_codes, span)}
+    rng = np.random.default_rng([args.seed, zone])
+    low = [Detector(name, case, zone, args.snr_low, args, rng) for name, case in cases]
+    mid = [Detector(name, case, zone, args.snr_mid, args, rng) for name, case in cases]
+    high = [Detector(name, case, zone, args.snr_high, args, rng, curve=False)
+            for name, case in cases]
+    span = low + high
+    switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
+    return {
+        "zone": zone,
+        "acq_margin": worst_margin(zone, acq_codes, span),
+        "trk_margin": worst_margin(zone, trk_codes, span),
+        "reach_low": pull_in(loops_for(zone, acq_codes, low), args.lever,
+                             loops_for(zone, trk_codes, low), switch),
+        "reach_mid": pull_in(loops_for(zone, acq_codes, mid), args.lever,
+                             loops_for(zone, trk_codes, mid), switch),
+    }
+
+
+def check(args, cases):
+    sets = read_gains(args.check)
+    table = read_kd_table(args.kd_table) if args.kd_table else None
+    zones = [zone for zone in args.zones if zone in sets]
+    with multiprocessing.Pool(args.jobs) as pool:
+        rows = pool.starmap(check_zone, [(zone, args, cases, sets, table) for zone in zones])
+    failed = 0
+    for row in rows:
+        line = (f"{row['zone']:4d}  acq PM {row['acq_margin']:5.1f}"
+                f"  trk PM {row['trk_margin']:5.1f}")
+        if "reach_low" in row:
+            line += f"  pull {100 * row['reach_low']:.3f} {100 * row['reach_mid']:.3f}"
+        if row["acq_margin"] < args.acq_margin or row["trk_margin"] < args.trk_margin:
+            line += "  below the margin"
+            failed += 1
+        print(line)
+    print(f"check: {failed} of {len(rows)} zones below {args.acq_margin:.0f} degrees"
+          f" (acquisition) or {args.trk_margin:.0f} degrees (tracking)")
+    return 1 if failed else 0
+
+
+# =============================================================================
 # Report
 # =============================================================================
 def rst_detectors(rows):
@@ -472,11 +582,10 @@ def design_zone(zone, args, cases, measured):
     acq_codes, k1, reach, acq_margin = design_acquisition(zone, low, span, required, args)
     trk_codes, trk_margin = design_tracking(zone, low, mid, span, k1, args)
 
-    # Acquisition keeps the tracking proportional gain, because a wider
-    # proportional term passes the detector noise of every word into the step
-    # and lets the phase wander in Acquire at 26 dB. The integral gain holds
-    # most of the pull-in at 20 dB.
-    acq_codes = (trk_codes[0], acq_codes[1])
+    # The designed acquisition proportional gain passes the detector noise of
+    # every word into the step and lets the phase wander in Acquire at 26 dB,
+    # so the acquisition set is scaled from the tracking one instead.
+    acq_codes = acquisition_codes(zone, trk_codes, acq_codes)
     acq_margin = worst_margin(zone, acq_codes, span)
     switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
     weakest = min(low, key=lambda d: abs(d.kd))
@@ -528,6 +637,10 @@ def main():
     parser.add_argument("--gains-out",
                         help="write zone gains, WIN32, WIN_COUNT, DELAY and REFINE for +loop_gains")
     parser.add_argument("--rst", action="store_true", help="print the table of doc/design.rst")
+    parser.add_argument("--check",
+                        help="+loop_gains file whose sets are checked against the margins")
+    parser.add_argument("--kd-table",
+                        help="with --check, take the detector gains from this design-notes file")
     args = parser.parse_args()
 
     measured = dict(LOAD_ERROR_20DB)
@@ -542,6 +655,8 @@ def main():
                       f" worst phase {phases[zone]:.3f} bit")
 
     cases = [("EPR4", read_case(args.case)), ("PR4", read_case(args.other_case))]
+    if args.check:
+        return check(args, cases)
     with multiprocessing.Pool(args.jobs) as pool:
         rows = pool.starmap(design_zone, [(zone, args, cases, measured) for zone in args.zones])
     for row in rows:
