@@ -955,8 +955,9 @@ Loop gains
 Each zone has its own acquisition and tracking gains, because the
 phase-detector gain per word and the loop delay in bits both grow with the
 number of bits per word. The tracking sets and the acquisition integral
-gains of the reset values were produced by one command, which takes about
-two minutes on three cores, with the detector gains of the table below:
+gains that the reset acquisition sets are scaled from were produced by one
+command, which takes about two minutes on three cores, with the detector
+gains of the table below:
 
 .. code-block:: text
 
@@ -979,12 +980,16 @@ has taken the interpolator and equalizer rounding from ``eq_taps.py``, and
 it now measures other detector gains (zone 0, EPR4, 20 dB: 35.7 against
 22.3), so it gives other sets today.
 
-The acquisition set keeps the proportional gain of the tracking set, and
-the script applies that rule. After a refined load the frequency error left
-at 26 dB is at most 0.09 % (1,000 attempts in each of zones 0, 7 and 15),
-inside the pull-in of either proportional gain. The wider proportional term
-of the designed acquisition set passes the detector noise of every word into
-the step. In ``uc1_random`` seed 10, sector 166 (zone 0) the refined load
+The acquisition set of the reset values is scaled from two gains of the
+script. Its proportional gain is 1.5 times the tracking proportional gain in
+zones 0 to 4 and 1.25 times in zones 5 to 15, and its integral gain is 2
+and 1.5 times the designed acquisition integral gain, each rounded to the
+nearest mantissa and exponent. The script applies the same rule
+(``acquisition_codes``). The earlier reset sets, kept as
+``gains_acq_trk_kp.txt``, used the tracking proportional gain and the
+designed integral gain unscaled. The full proportional gain of the designed
+acquisition set is not used, because it passes the detector noise of every
+word into the step. In ``uc1_random`` seed 10, sector 166 (zone 0) the refined load
 left +0.002 % and -0.015 bit, and the phase then wandered to +0.09 and
 -0.12 bit in Acquire with the step moving by up to 0.5 % from one word to
 the next, which gave four bit errors. The integral gain carries most of the
@@ -994,7 +999,11 @@ at 20 dB in zones 0, 7 and 15) are listed in the following table. Every
 failure of the noise column is a two-bit error at a phase error below
 0.03 bit, and in seeds 23 and 32 the floating-point receiver makes the same
 errors (``+float_check``). The files named in the table are in
-``dv/tests/cases`` for ``+loop_gains``.
+``dv/tests/cases`` for ``+loop_gains``. These runs were made before negative
+exponents of a ``+loop_gains`` file were kept inside their fields, so the
+EP of -1 in zones 0 to 3 of ``gains_wide_acq.txt`` also set KI to 255 and EI
+to -1 (510 in place of 560 to 804), and its row does not describe that
+file's sets in those zones.
 
 .. list-table::
    :header-rows: 1
@@ -1032,6 +1041,194 @@ errors (``+float_check``). The files named in the table are in
      - 0
      - 3
      - 117, 38, 32
+
+Pull-in after a held load
+-------------------------
+
+The pull-in of the acquisition set is measured by ``pull_in``. Each
+counted sector starts held in a zone with REFINE 0 and FREQ_TOL 0xFFFF, so
+its load keeps the held frequency, and the sector is written so that this
+frequency is a set error above or below its own (alternately, at 26 dB,
+2,048 data bits, the gate within 8 bits of the preamble start). A sector is
+read when every data bit equals the written bit, and the beats equal the
+model's. The pull-in limit of a zone is the largest error below the
+smallest error at which a sector was lost, on a grid of 0.04 to 0.30 % in
+steps of 0.02 %, with 32 sectors at each error. The figures below were
+measured with seed 1 by the following commands after ``make tb_top``, one
+for each gains file:
+
+.. code-block:: text
+
+   build/sim/tb_top/Vtb_top +test=pull_in +seed=1 +loop_gains=gains_acq_raised.txt \
+       +pull_zones=0,1,2,3,4,5,6,7,8,9,10,11,12,13,14,15 \
+       +pull_errors=0.04,0.06,0.08,0.10,0.12,0.14,0.16,0.18,0.20,0.22,0.24,0.26,0.28,0.30 \
+       +pull_count=32 +max_cycles=200000000
+
+The acquisition phase margin is the smallest over the four detector gains
+of the table in section `Design rules`_ (both targets at 20 and 30 dB), as
+given by ``loop_gains.py --check FILE --kd-table doc/design.rst``. It stays
+above the 20 degrees of the rule in every zone, least in zone 15. With the
+detector gains that the script measures today (``--check`` without
+``--kd-table``) the smallest acquisition margins are 22.3 degrees (zone 15)
+to 32.5 degrees (zone 0) for the reset sets and 31.9 to 48.1 degrees for the
+earlier ones, and the script's own pull-in at 26 dB, 0.145 to 0.170 % for
+the reset sets and 0.120 to 0.145 % for the earlier ones, lies at or above
+what the testbench measures in every zone. The tracking margins are those
+of the table in section `Design rules`_. The pull-in limits and the sectors read of 32 at 0.18 % of the earlier sets
+(``gains_acq_trk_kp.txt``) and of the reset sets (``gains_acq_raised.txt``)
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 12 12 12 12 14 14
+
+   * - Zone
+     - ZONE_ACQz (reset)
+     - Margin, earlier (deg)
+     - Margin, reset (deg)
+     - Pull-in, earlier (%)
+     - Pull-in, reset (%)
+     - Read at 0.18 %, earlier
+     - Read at 0.18 %, reset
+   * - 0
+     - ``0x1D8C1FAA``
+     - 45.8
+     - 32.9
+     - 0.08
+     - 0.08
+     - 4
+     - 21
+   * - 1
+     - ``0x1DC61F93``
+     - 41.7
+     - 30.1
+     - 0.10
+     - 0.10
+     - 2
+     - 24
+   * - 2
+     - ``0x1DC91F84``
+     - 40.3
+     - 26.1
+     - 0.10
+     - 0.12
+     - 4
+     - 31
+   * - 3
+     - ``0x1DC000E0``
+     - 38.8
+     - 24.5
+     - 0.10
+     - 0.14
+     - 6
+     - 25
+   * - 4
+     - ``0x1DBA00BF``
+     - 37.1
+     - 22.7
+     - 0.12
+     - 0.14
+     - 4
+     - 25
+   * - 5
+     - ``0x1EF600BC``
+     - 35.7
+     - 25.5
+     - 0.10
+     - 0.12
+     - 15
+     - 25
+   * - 6
+     - ``0x1EEA009E``
+     - 35.3
+     - 25.5
+     - 0.12
+     - 0.16
+     - 7
+     - 25
+   * - 7
+     - ``0x1ED2008E``
+     - 34.4
+     - 24.4
+     - 0.12
+     - 0.14
+     - 11
+     - 28
+   * - 8
+     - ``0x1ED201FD``
+     - 33.7
+     - 24.1
+     - 0.10
+     - 0.14
+     - 10
+     - 28
+   * - 9
+     - ``0x1E9801F6``
+     - 33.0
+     - 21.7
+     - 0.12
+     - 0.12
+     - 4
+     - 22
+   * - 10
+     - ``0x1EA701C8``
+     - 32.9
+     - 22.9
+     - 0.12
+     - 0.12
+     - 9
+     - 26
+   * - 11
+     - ``0x1E9701B3``
+     - 32.7
+     - 22.7
+     - 0.12
+     - 0.12
+     - 3
+     - 23
+   * - 12
+     - ``0x1FF501AF``
+     - 33.3
+     - 22.4
+     - 0.12
+     - 0.12
+     - 3
+     - 24
+   * - 13
+     - ``0x1FF30191``
+     - 33.2
+     - 23.5
+     - 0.12
+     - 0.14
+     - 0
+     - 13
+   * - 14
+     - ``0x1FCF0195``
+     - 32.8
+     - 21.9
+     - 0.12
+     - 0.12
+     - 3
+     - 17
+   * - 15
+     - ``0x1FE602F4``
+     - 30.6
+     - 20.5
+     - 0.10
+     - 0.14
+     - 0
+     - 8
+
+The raised sets widen the limit by up to 0.04 % (zones 3, 6, 8 and 15) and
+leave it unchanged in zones 0, 1, 9 to 12 and 14. The limits of the reset
+sets are 0.08 to 0.16 %, and only zones 5 and 6 read every sector at
+0.16 %, so a start 0.10 to 0.16 % off the sector's own frequency can still
+be lost in every other zone. In zone 0 the one loss below 0.16 % is a
+two-bit error at 0.10 % at a phase excursion of 0.13 bit with no slip, and
+0.12 and 0.14 % read all 32 sectors. Of the 2,876 sectors lost with the
+reset sets over the whole grid, 2,815 slip, between data bits 110 and 1,619
+(median 246), because the phase passes the peak of the S-curve before the
+loop has removed the error, and 61 have bit errors at a phase excursion.
 
 Design rules
 ------------

@@ -380,6 +380,14 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        words (FREQ_TOL at zero, at the distance and one step below), with
        LOAD_HELD, the beats and the loop registers against the model
      - ``tb_top freq_tol_edge``
+   * - Pull-in from a held frequency a set error above or below the
+       sector's own (REFINE 0 and FREQ_TOL 0xFFFF in the zone, so the held
+       load keeps it), 32 sectors at each zone and error, every data bit
+       against the written data and the beats against the model, the
+       fraction read printed per zone and error
+     - ``tb_top pull_in`` 1 (0.10, 0.14 and 0.18 % in zones 0, 1, 2, 7, 12,
+       13 and 15, a known issue) and 2 (0.06 and 0.08 % in the same zones),
+       both with ``gains_acq_raised.txt``
    * - SPLIT_BITS at SECTOR_BITS - 1, SECTOR_BITS and SECTOR_BITS + 1 in
        zones 3 and 15, with a wedge after the pad while the read gate stays
        high, packets, VGA code and loop registers against the model; the
