@@ -82,6 +82,9 @@ class nrc_loop_test extends nrc_test_base;
   // WIN_COUNT, replace the zone's windows as well, a third one its DELAY and
   // a fourth one its REFINE. The reset values of
   // ZONE_ACQz and ZONE_TRKz are zero, so a test always programs its gains.
+  // An exponent may be written as -16 to -1 or as its five-bit code, and is
+  // kept as the code, because a negative int would fill every bit above its
+  // field once it is shifted into the register word.
   function void read_loop_gains(string name);
     string path = {case_dir, "/", name};
     int    file = $fopen(path, "r");
@@ -91,9 +94,9 @@ class nrc_loop_test extends nrc_test_base;
     while ($fgets(
         line, file
     ) != 0) begin
-      int          z;
-      int unsigned fields[12];
-      int          count;
+      int z;
+      int fields[12];
+      int count;
       if (line.len() == 0 || line[0] == "#") continue;
       count = field_count(line);
       if (count == 0) continue;
@@ -131,17 +134,30 @@ class nrc_loop_test extends nrc_test_base;
         ));
       else fail_test($sformatf("%s: %0d fields in a row", path, count));
       if (z < 0 || z >= Zones) fail_test($sformatf("%s: zone %0d out of range", path, z));
-      for (int i = 0; i < 8; i++) zone_table[z][4+i] = fields[i];
+      for (int i = 0; i < 8; i += 2) begin
+        int mantissa = fields[i];
+        int exponent = fields[i+1];
+        if (mantissa < 0 || mantissa > 255 || exponent < -16 || exponent > 31)
+          fail_test($sformatf("%s: zone %0d gain %0d %0d beyond its fields", path, z, mantissa,
+                              exponent));
+        zone_table[z][4+i] = mantissa;
+        zone_table[z][5+i] = exponent & 31;
+      end
       if (count >= 11) begin
+        if (fields[8] < 0 || fields[8] > 1 || fields[9] < 0 || fields[9] > 15)
+          fail_test($sformatf("%s: zone %0d WIN32 %0d WIN_COUNT %0d", path, z, fields[8],
+                              fields[9]));
         zone_table[z][0] = fields[8];
         zone_table[z][1] = fields[9];
       end
       if (count >= 12) begin
-        if (fields[10] > 12) fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
+        if (fields[10] < 0 || fields[10] > 12)
+          fail_test($sformatf("%s: zone %0d DELAY %0d", path, z, fields[10]));
         zone_table[z][3] = fields[10];
       end
       if (count == 13) begin
-        if (fields[11] > 7) fail_test($sformatf("%s: zone %0d REFINE %0d", path, z, fields[11]));
+        if (fields[11] < 0 || fields[11] > 7)
+          fail_test($sformatf("%s: zone %0d REFINE %0d", path, z, fields[11]));
         refine_table[z] = fields[11];
       end
       rows++;
@@ -420,6 +436,7 @@ class nrc_loop_test extends nrc_test_base;
     int        worst_bit = 0;
     int        slip_bit = 0;
     bit        slipped = 1'b0;
+    bit        slip_in_data;
     real       at_error = 0.0;
     real       load_bit;
     real       phase_error;
@@ -468,6 +485,10 @@ class nrc_loop_test extends nrc_test_base;
     end
     shift = best_shift(packet, plan, shifted_errors);
 
+    // A slip inside the data shifts every later bit, so the best shift of a
+    // long tail says nothing about the mark.
+    slip_in_data = slipped && slip_bit >= 0;
+
     line = {line, $sformatf(", load at preamble bit %.1f", load_bit)};
     line = {
       line, $sformatf(", phase %.3f bit, step %.4f %%", phase_error, 100.0 * frequency_error)
@@ -475,6 +496,7 @@ class nrc_loop_test extends nrc_test_base;
     line = {line, $sformatf(", worst phase %.3f bit at data bit %0d", worst, worst_bit)};
     line = {line, slipped ? $sformatf(", slip at data bit %0d", slip_bit) : ", no slip"};
     if (packet.bad) line = {line, $sformatf(", packet %s", cause_name(packet.cause))};
+    else if (shift != 0 && slip_in_data) line = {line, $sformatf(", data %0d bits off", shift)};
     else if (shift != 0) line = {line, $sformatf(", mark %0d bits off", shift)};
     else line = {line, ", mark found"};
     line = {line, $sformatf(", %0d bit errors", wrong)};
@@ -483,6 +505,7 @@ class nrc_loop_test extends nrc_test_base;
 
     if (packet.bad && packet.cause == 2 && slipped) verdict = "slip before the mark";
     else if (packet.bad) verdict = "bad packet";
+    else if (slip_in_data) verdict = "phase slip";
     else if (shift != 0) verdict = "mark taken at the wrong bit";
     else if (slipped) verdict = "phase slip";
     else if (magnitude(at_error) > 0.08) verdict = "phase excursion";
