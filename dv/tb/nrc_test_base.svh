@@ -263,22 +263,22 @@ class nrc_test_base;
 
   static function logic [31:0] reset_acq_gains(int z);
     logic [31:0] gains[Zones] = '{
-        32'h1E8C00E3,
-        32'h1EC600C4,
-        32'h1EC900B0,
-        32'h1EC00095,
-        32'h1EBA01FF,
-        32'h1EA40096,
-        32'h1E9C01FC,
-        32'h1E8C01E3,
-        32'h1E8C01CA,
-        32'h1FCB01C5,
-        32'h1FDE01A0,
-        32'h1FC9018F,
-        32'h1FA3018C,
-        32'h1FA202E8,
-        32'h1F8A02EF,
-        32'h1F9902C3
+        32'h1D8C1FAA,
+        32'h1DC61F93,
+        32'h1DC91F84,
+        32'h1DC000E0,
+        32'h1DBA00BF,
+        32'h1EF600BC,
+        32'h1EEA009E,
+        32'h1ED2008E,
+        32'h1ED201FD,
+        32'h1E9801F6,
+        32'h1EA701C8,
+        32'h1E9701B3,
+        32'h1FF501AF,
+        32'h1FF30191,
+        32'h1FCF0195,
+        32'h1FE602F4
     };
     return gains[z];
   endfunction

@@ -44,7 +44,7 @@ class nrc_test_regs_basic extends nrc_test_base;
     if (addr == nrc_off_eq_tap(3)) return 32'h0000_0020;
     if (addr == nrc_off_nco_step()) return reset_step(0);
     if (addr == nrc_off_vga_dc()) return 32'h0000_0080;
-    if (addr == nrc_off_freq_tol()) return 32'd4096;
+    if (addr == nrc_off_freq_tol()) return 32'd512;
     if (addr == nrc_off_eq_ctrl()) return 32'h0000_0403;
     for (int z = 0; z < Zones; z++) begin
       if (addr == nrc_off_zone_step(z)) return reset_step(z);

@@ -308,14 +308,24 @@ class nrc_test_two_sectors_offset extends nrc_acq_test;
   real frequency_tolerance = 0.0005;
 
   // The first sector loads the zone step. The second starts from the held
-  // frequency, and its load keeps it only when the measurement lies within
-  // FREQ_TOL of it.
-  task run_pair(int z, real first_offset, real second_offset, bit expect_held);
+  // frequency H and keeps it only when the measurement lies within FREQ_TOL
+  // of it. In a zone with refinement windows the load sets dF and the
+  // refinement makes the comparison with dF', otherwise the load compares
+  // with dF. An expect_held of -1 takes the decision from that rule, with H
+  // and the measurement of the model.
+  task run_pair(int z, real first_offset, real second_offset, int expect_held);
     nrc_sector_plan        first;
     nrc_sector_plan        second;
     nrc_load_t             load;
     logic           [31:0] status;
     string                 what;
+    longint                held_offset;
+    longint                measured;
+    longint                distance;
+    longint                tolerance;
+    bit                    decided;
+    bit                    model_held;
+    bit                    refined = zone_setup[z].refine != 0;
 
     what =
         $sformatf("zone %0d, %.2f %% then %.2f %%", z, 100.0 * first_offset, 100.0 * second_offset);
@@ -334,15 +344,36 @@ class nrc_test_two_sectors_offset extends nrc_acq_test;
     if (!env.expected_freq_valid()) fail_test($sformatf("%s: the first sector left no flag", what));
     check_idle_status({what, ", after the wedge"});
 
+    // B and F stand still from here to the second load
     preset_on_read = 1'b0;
     env.reg_write(nrc_off_ctrl(), ctrl_word());
+    held_offset = ((longint'(env.model.base) - longint'(zone_step(z))) <<< 8) + env.model.freq;
+    tolerance = longint'(env.model.reg_read(nrc_off_freq_tol())) << 8;
     second = random_sector(second_offset, sector_bits);
-    read_sector(second, {what, ", second"}, expect_held, load);
+    read_sector(second, {what, ", second"}, refined ? 0 : -1, load);
+    if (!load.start_held) fail_test($sformatf("%s: the second start did not keep B and F", what));
+    if (refined && !load.refined)
+      fail_test($sformatf("%s: the second load was not refined", what));
+
+    measured   = refined ? longint'(load.refine_freq_add) : longint'(load.freq_add);
+    model_held = refined ? load.refine_held : load.held;
+    distance   = held_offset - measured;
+    decided    = ((distance < 0) ? -distance : distance) <= tolerance;
+    if (expect_held >= 0 && decided != expect_held)
+      fail_test($sformatf(
+                "%s: distance %0d against FREQ_TOL << 8 = %0d, expected held %0d",
+                what,
+                distance,
+                tolerance,
+                expect_held
+                ));
+    if (model_held != decided)
+      fail_test($sformatf("%s: the model held %0d at distance %0d", what, model_held, distance));
     read_status(status);
-    if (status_load_held(status) != expect_held)
+    if (status_load_held(status) != decided)
       fail_test($sformatf("%s: STATUS.LOAD_HELD %0d", what, status_load_held(status)));
-    $display("two_sectors_offset: %s, second load held %0d, measured dF %0d", what, load.held,
-             load.freq_add);
+    $display("two_sectors_offset: %s, H %0d, %s %0d, distance %0d, held %0d", what, held_offset,
+             refined ? "dF'" : "dF", measured, distance, decided);
     check_frequency(second, frequency_tolerance, {what, ", after the second"});
   endtask
 
@@ -352,9 +383,10 @@ class nrc_test_two_sectors_offset extends nrc_acq_test;
     sector_bits = 2048;
     program_sync();
     foreach (zones[i]) begin
-      run_pair(zones[i], 0.004, -0.004, 1'b0);
-      run_pair(zones[i], -0.004, 0.004, 1'b0);
-      run_pair(zones[i], 0.001, 0.0012, 1'b1);
+      run_pair(zones[i], 0.004, -0.004, 0);
+      run_pair(zones[i], -0.004, 0.004, 0);
+      run_pair(zones[i], 0.001, 0.0012, -1);
+      run_pair(zones[i], 0.001, 0.001, -1);
     end
   endtask
 

@@ -255,8 +255,9 @@ endclass
 // A loop sector at a frequency offset leaves F well off zero. A preset start
 // after a zone change or with PRESET_ON_READ loads the zone step and clears
 // F, and one with the flag set keeps both. The next loop sector in the same
-// zone runs at the zone rate and starts held, so its load keeps B and F only
-// when the preset start left them at the zone step.
+// zone runs at the zone rate and starts held, so it keeps B and F only when
+// the preset start left them at the zone step. Zones with refinement
+// windows make that decision at the refinement.
 class nrc_test_preset_fresh_start extends nrc_acq_test;
 
   localparam int      DataBits = 1024;
@@ -270,14 +271,17 @@ class nrc_test_preset_fresh_start extends nrc_acq_test;
   task loop_sector(int z, real offset, int expect_held, string what);
     nrc_sector_plan plan;
     nrc_load_t      load;
+    bit             held;
     env.wait_quiet();
     preset_mode    = 1'b0;
     preset_on_read = 1'b0;
     select_loop_zone(z);
     plan = random_sector(offset, DataBits);
     run_sector(plan, what, load);
-    if (expect_held >= 0 && load.held != expect_held)
-      fail_test($sformatf("%s: LOAD_HELD %0d, expected %0d", what, load.held, expect_held));
+    held = load.refined ? load.refine_held : load.held;
+    if (expect_held >= 0 && held != expect_held)
+      fail_test($sformatf("%s: held %0d (load %0d, refined %0d), expected %0d", what, held,
+                          load.held, load.refined, expect_held));
   endtask
 
   // Returns 1 when the start was expected to load the zone step.

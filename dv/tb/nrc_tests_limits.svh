@@ -7,10 +7,12 @@
 // =============================================================================
 // A pair of sectors in zone 0 after a core reset. The first one starts
 // without the frequency flag and loads the zone step, and the second one
-// starts held, so its load compares H with dF. The zone step of zone 0 is
-// 2^23, which makes every dF a multiple of 2^14, and integral gains with EI
-// of -8 keep every update of F a multiple of 256. The distance H - dF is
-// then always a multiple of 256, so that FREQ_TOL can be set to it exactly.
+// starts held. Zone 0 has refinement windows, so the second load sets dF
+// and its refinement compares H with dF' (with REFINE zero the load would
+// compare H with dF). The zone step of zone 0 is 2^23, which makes every
+// dF and dF' a multiple of 2^14, and integral gains with EI of -8 keep every
+// update of F a multiple of 256. The distance is then always a multiple of
+// 256, so that FREQ_TOL can be set to it exactly.
 // Each pair is read three times on the same words and noise: first to learn
 // the distance from the model, then with FREQ_TOL at the distance and one
 // step below it.
@@ -61,7 +63,8 @@ class nrc_test_freq_tol_edge extends nrc_acq_test;
   endtask
 
   // The medium, the noise and the word numbers are the same in every run
-  // of one stimulus seed. Returns the distance H - dF of the second load.
+  // of one stimulus seed. Returns the distance H - dF', or H - dF without
+  // refinement windows, of the second load.
   task run_pair(real first_offset, real second_offset, int unsigned stimulus_seed,
                 int unsigned freq_tol, string what, output longint distance);
     nrc_sector_plan        first;
@@ -69,8 +72,11 @@ class nrc_test_freq_tol_edge extends nrc_acq_test;
     nrc_load_t             load;
     logic           [31:0] status;
     longint                held_offset;
+    longint                measured;
     longint                magnitude;
     bit                    expect_held;
+    bit                    model_held;
+    bit                    refined = zone_setup[Zone].refine != 0;
 
     fresh_reset();
     program_run(freq_tol);
@@ -90,16 +96,20 @@ class nrc_test_freq_tol_edge extends nrc_acq_test;
     check_sector(first, {what, ", first"}, 0, load, 1'b1);
     load = only_load(second, {what, ", second"});
     if (!load.start_held) fail_test($sformatf("%s: the second start did not keep B and F", what));
-    distance  = held_offset - longint'(load.freq_add);
+    if (refined && !load.refined)
+      fail_test($sformatf("%s: the second load was not refined", what));
+    measured  = refined ? longint'(load.refine_freq_add) : longint'(load.freq_add);
+    model_held = refined ? load.refine_held : load.held;
+    distance  = held_offset - measured;
     magnitude = (distance < 0) ? -distance : distance;
     if (distance % 256 != 0)
       fail_test($sformatf("%s: distance %0d is not a multiple of 256", what, distance));
     expect_held = magnitude <= (longint'(freq_tol) << 8);
-    if (load.held != expect_held)
+    if (model_held != expect_held)
       fail_test($sformatf(
-                "%s: the model load held %0d at distance %0d, FREQ_TOL %0d",
+                "%s: the model held %0d at distance %0d, FREQ_TOL %0d",
                 what,
-                load.held,
+                model_held,
                 distance,
                 freq_tol
                 ));
@@ -116,9 +126,10 @@ class nrc_test_freq_tol_edge extends nrc_acq_test;
                 freq_tol,
                 expect_held
                 ));
-    check_sector(second, {what, ", second"}, expect_held, load);
-    $display("freq_tol_edge: %s, H %0d, dF %0d, distance %0d (%0d << 8), FREQ_TOL %0d, held %0d",
-             what, held_offset, load.freq_add, distance, distance / 256, freq_tol, expect_held);
+    check_sector(second, {what, ", second"}, refined ? 0 : int'(expect_held), load);
+    $display("freq_tol_edge: %s, H %0d, %s %0d, distance %0d (%0d << 8), FREQ_TOL %0d, held %0d",
+             what, held_offset, refined ? "dF'" : "dF", measured, distance, distance / 256,
+             freq_tol, expect_held);
   endtask
 
   // ===========================================================================

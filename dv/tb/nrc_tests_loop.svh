@@ -662,7 +662,8 @@ class nrc_loop_test extends nrc_test_base;
     report = {report, $sformatf(", phase error %.3f bit", phase_error)};
     report = {report, $sformatf(", step error %.4f %%", 100.0 * frequency_error)};
     report = {report, $sformatf(", worst phase %.3f bit", worst)};
-    if (held) report = {report, load.held ? ", held" : ", held start, measured"};
+    if (held && load.refine_held) report = {report, ", held at the refinement"};
+    else if (held) report = {report, load.held ? ", held" : ", held start, measured"};
     $display("%s", report);
     check_loop_registers(what);
     if (!keep_log) env.model.word_log.delete();
@@ -2202,7 +2203,7 @@ class nrc_test_flywheel_clamp extends nrc_loop_test;
     acquire = acquire_words(first);
     begin
       string start = load.start_held ? "held" : "loaded the zone step";
-      string kind = load.held ? "held" : "measured";
+      string kind = (load.held || load.refine_held) ? "held" : "measured";
       $display("%s: start %s, load %s", what, start, kind);
     end
     check_loop_registers(what);

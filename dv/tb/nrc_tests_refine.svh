@@ -232,7 +232,9 @@ class nrc_test_refine_edges extends nrc_order_test;
         line,
         $sformatf(" load word %0d held %0d refinable %0d", load.word, load.held, load.refinable)
       };
-      if (load.refined) line = {line, $sformatf(" refined in slot %0d", load.refine_slot)};
+      if (load.refined)
+        line = {line, $sformatf(" refined in slot %0d, took H %0d", load.refine_slot,
+                                load.refine_held)};
       refined_cases += load.refined;
     end
     $display("refine_edges %s:%s", what, (line == "") ? " no load" : line);
@@ -367,19 +369,20 @@ class nrc_test_refine_edges extends nrc_order_test;
     set_refine(z, reset_refine(z));
   endtask
 
-  // A held start after a good packet at the same offset, with FREQ_TOL at
-  // its reset value, where the load keeps B and F, and at zero, where it
-  // rejects the held frequency and is refined
+  // A held start after a good packet at the same offset loads dF and is
+  // refined. With FREQ_TOL at its reset value the refinement can take the
+  // held frequency back, and at zero it keeps dF'.
   task held_loads(int z);
+    logic [31:0] freq_tol = env.model.reg_read(nrc_off_freq_tol());
     case_offset = random_offset(0.004);
     hold_offset = 1'b1;
     run_case(z, "", 0, 0, "", 0, 0, "start that loads the zone step");
     preset_on_read = 1'b0;
     select_order_zone(z);
-    run_case(z, "", 0, 0, "", 0, 0, "held start, FREQ_TOL 4096");
+    run_case(z, "", 0, 0, "", 0, 0, $sformatf("held start, FREQ_TOL %0d", freq_tol));
     env.reg_write(nrc_off_freq_tol(), 0);
     run_case(z, "", 0, 0, "", 0, 0, "held start, FREQ_TOL 0");
-    env.reg_write(nrc_off_freq_tol(), 4096);
+    env.reg_write(nrc_off_freq_tol(), freq_tol);
     preset_on_read = 1'b1;
     hold_offset = 1'b0;
     select_order_zone(z);
