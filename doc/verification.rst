@@ -49,7 +49,8 @@ fails a test that hangs. The benches are listed in the following table.
        pad, transition shift
    * - ``tb_model``
      - Reference model alone
-     - Coefficient table, noiseless detection, preset-phase sectors
+     - Coefficient table, noiseless detection, preset-phase sectors, held
+       decisions at the load and at the refinement, the mark guard
 
 The channel classes write sectors in the format of the specification's
 section Recorded sector, with the preamble and the pad as the 2T pattern and
@@ -275,8 +276,8 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        model, with the load and refinement errors printed
      - ``tb_top refine_load``
    * - Refinement dropped or made around its windows and slot: gate falls
-       with restarts, wedges, PRE_TIMEOUT values, REFINE 0 to 7, held loads,
-       a held load rejected at FREQ_TOL 0, a resume
+       with restarts, wedges, PRE_TIMEOUT values, REFINE 0 to 7, held starts
+       refined at the reset FREQ_TOL and at FREQ_TOL 0, a resume
      - ``tb_top refine_edges``
    * - Step of the refinement slot with the proportional term of the slot
        nine earlier not zero (WIN_COUNT 2, REFINE 1, DELAY 12, a start one
@@ -292,9 +293,11 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top split_resume_twice``
    * - Sync miss ended by a read-gate fall just after the whole window
      - ``tb_top sync_miss_late_fall``
-   * - Held frequency at a load: sectors at +0.4 % and -0.4 % (both orders)
-       with a wedge between them replace it, sectors at +0.1 % and +0.12 %
-       keep it, in zones 0 and 15
+   * - Held frequency after a wedge in zones 0 and 15, decided at the
+       refinement: sectors at +0.4 % and -0.4 % (both orders) replace it,
+       and for sectors at +0.1 % and +0.12 % and at +0.1 % twice the
+       decision follows from H and the model's dF', with LOAD_HELD against
+       it
      - ``tb_top two_sectors_offset``
    * - Delay line: back-to-back sectors across zones of different DELAY at
        the 12-word gap in both directions and one word short, DELAY written
@@ -372,13 +375,14 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - ``tb_top flywheel_clamp +held_start``
    * - Preset-mode sectors between closed-loop sectors: a preset start
        after a zone change or with PRESET_ON_READ loads the zone step and
-       clears F, one with a valid frequency keeps both, and the next loop
-       sector's held load follows from them
+       clears F, one with a valid frequency keeps both, and the held
+       decision of the next loop sector follows from them
      - ``tb_top preset_fresh_start``
-   * - Held-frequency loads whose distance from the measurement equals
-       FREQ_TOL << 8, of each sign, read three times from reset on the same
-       words (FREQ_TOL at zero, at the distance and one step below), with
-       LOAD_HELD, the beats and the loop registers against the model
+   * - Held starts in zone 0 whose distance from the refined measurement
+       equals FREQ_TOL << 8, of each sign, read three times from reset on
+       the same words (FREQ_TOL at zero, at the distance and one step
+       below), with LOAD_HELD, the beats and the loop registers against the
+       model
      - ``tb_top freq_tol_edge``
    * - Pull-in from a held frequency a set error above or below the
        sector's own (REFINE 0 and FREQ_TOL 0xFFFF in the zone, so the held
