@@ -255,9 +255,12 @@ endclass
 // A loop sector at a frequency offset leaves F well off zero. A preset start
 // after a zone change or with PRESET_ON_READ loads the zone step and clears
 // F, and one with the flag set keeps both. The next loop sector in the same
-// zone runs at the zone rate and starts held, so it keeps B and F only when
-// the preset start left them at the zone step. Zones with refinement
-// windows make that decision at the refinement.
+// zone runs at the zone rate and starts held. After a preset start that
+// kept F well off zero it must replace the held frequency. After one that
+// loaded the zone step its held offset H is zero, and whether it keeps it
+// depends on how far its own measurement lies from zero, which FREQ_TOL 512
+// does not always cover, so the decision is checked against the rule.
+// Zones with refinement windows make that decision at the refinement.
 class nrc_test_preset_fresh_start extends nrc_acq_test;
 
   localparam int      DataBits = 1024;
@@ -268,20 +271,35 @@ class nrc_test_preset_fresh_start extends nrc_acq_test;
   int                 second_zone;
   real                sign;
 
-  task loop_sector(int z, real offset, int expect_held, string what);
+  // An expect_held of -1 accepts either decision, and with zero_offset
+  // the held offset must be zero and the decision follow from the rule.
+  task loop_sector(int z, real offset, int expect_held, string what, bit zero_offset = 1'b0);
     nrc_sector_plan plan;
     nrc_load_t      load;
     bit             held;
+    longint         held_offset;
+    longint         distance;
+    bit             rule;
     env.wait_quiet();
     preset_mode    = 1'b0;
     preset_on_read = 1'b0;
     select_loop_zone(z);
+    held_offset = ((longint'(env.model.base) - longint'(zone_step(z))) <<< 8) + env.model.freq;
     plan = random_sector(offset, DataBits);
     run_sector(plan, what, load);
     held = load.refined ? load.refine_held : load.held;
+    distance = held_offset - (load.refined ? load.refine_freq_add : load.freq_add);
+    rule = ((distance < 0) ? -distance : distance) <=
+        (longint'(env.model.reg_read(nrc_off_freq_tol())) << 8);
+    if (zero_offset && held_offset != 0)
+      fail_test($sformatf("%s: held offset %0d, expected zero", what, held_offset));
+    if (zero_offset && held != rule)
+      fail_test($sformatf("%s: held %0d at distance %0d", what, held, distance));
     if (expect_held >= 0 && held != expect_held)
       fail_test($sformatf("%s: held %0d (load %0d, refined %0d), expected %0d", what, held,
                           load.held, load.refined, expect_held));
+    if (zero_offset)
+      $display("%s: distance %0d from a zero held offset, held %0d", what, distance, held);
   endtask
 
   // Returns 1 when the start was expected to load the zone step.
@@ -347,9 +365,9 @@ class nrc_test_preset_fresh_start extends nrc_acq_test;
     what = $sformatf("%s, back in loop mode", name);
     leave_preset(z, what);
 
-    // zone rate, so a held load needs F near zero
     what = $sformatf("%s, loop sector at the zone rate in zone %0d", name, z);
-    loop_sector(z, 0.0, fresh, what);
+    if (fresh) loop_sector(z, 0.0, -1, what, 1'b1);
+    else loop_sector(z, 0.0, 0, what);
     sign = -sign;
   endtask
 
