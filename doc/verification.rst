@@ -380,6 +380,25 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        words (FREQ_TOL at zero, at the distance and one step below), with
        LOAD_HELD, the beats and the loop registers against the model
      - ``tb_top freq_tol_edge``
+   * - Held starts in zones 12 to 15 and others with PRESET_ON_READ clear
+       and the reset FREQ_TOL: after a sector that leaves a held frequency,
+       a sector of the same zone whose own rate lies 1.1 to 1.7 times 2^20
+       F units from it, every bit against the written data and the model
+     - ``tb_top held_far`` (``+held_zone=Z`` for one zone, ``+held_pairs=N``;
+       seeds 26, 39 and 547 are sectors in zones 15, 13 and 12 that slipped
+       while their load kept a held frequency 0.13 to 0.14 % away)
+   * - Mark search clear of the bits after the load: a zone-9 sector 0.051 %
+       slow with the gate 6.8 bits late, the mark 0xC6FD and 1961 bits, then
+       sectors and split sectors with the mark 0x5FDB, which the bits after
+       a load in this bench resemble, each packet's data in place part by
+       part
+     - ``tb_top mark_floor`` (``+floor_zone``, ``+floor_exact``,
+       ``+floor_drawn``, ``+floor_splits``; seeds 7 and 8 in zone 13 are
+       false marks after a resume)
+   * - Room from the found index to the written mark of at least G = 11 bits
+       in every zone with the gate 8 bits late at +0.4 % and -0.4 %, the
+       least room of each zone printed, data in place with the mark 0x5FDB
+     - ``tb_top mark_room`` (prints ``mark_room`` lines)
    * - SPLIT_BITS at SECTOR_BITS - 1, SECTOR_BITS and SECTOR_BITS + 1 in
        zones 3 and 15, with a wedge after the pad while the read gate stays
        high, packets, VGA code and loop registers against the model; the

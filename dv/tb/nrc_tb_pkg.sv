@@ -249,6 +249,7 @@ package nrc_tb_pkg;
   `include "nrc_tests_ber.svh"
   `include "nrc_tests_regs.svh"
   `include "nrc_tests_limits.svh"
+  `include "nrc_tests_guard.svh"
   `include "nrc_tests.svh"
 
 endpackage

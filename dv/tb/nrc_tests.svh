@@ -1191,6 +1191,7 @@ task automatic run_test(virtual nrc_tb_if vif);
   if (test == null) test = create_order_test(test_name);
   if (test == null) test = create_limit_test(test_name);
   if (test == null) test = create_loop_test(test_name);
+  if (test == null) test = create_guard_test(test_name);
   if (test == null) fail_test("unknown test");
   test.run(vif);
 endtask
