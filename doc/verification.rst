@@ -380,6 +380,14 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
        words (FREQ_TOL at zero, at the distance and one step below), with
        LOAD_HELD, the beats and the loop registers against the model
      - ``tb_top freq_tol_edge``
+   * - Pull-in from a held frequency a set error above or below the
+       sector's own (REFINE 0 and FREQ_TOL 0xFFFF in the zone, so the held
+       load keeps it), 32 sectors at each zone and error, every data bit
+       against the written data and the beats against the model, the
+       fraction read printed per zone and error
+     - ``tb_top pull_in`` 1 (0.10, 0.14 and 0.18 % in zones 0, 1, 2, 7, 12,
+       13 and 15, a known issue) and 2 (0.06 and 0.08 % in the same zones),
+       both with ``gains_acq_raised.txt``
    * - Held starts in zones 12 to 15 and others with PRESET_ON_READ clear
        and the reset FREQ_TOL: after a sector that leaves a held frequency,
        a sector of the same zone whose own rate lies 1.1 to 1.7 times 2^20
