@@ -608,6 +608,22 @@ indices, its stream position and its copy of the NCO count are 24 bits
 wide. Every comparison takes the difference of two indices as a signed
 24-bit value, which is exact because an attempt spans fewer than 2^23 bits.
 
+The sync search counts a mark only from ``MarkGuard`` (11) bits after the
+found index, which the search stage forms as one constant add on the found
+index before the compare with the stream position. The load sets the phase
+on the first bit of the load word, so that bit can be produced twice, and
+for the next ten bits the equalizer taps still hold samples from before the
+jump. On the 2T preamble the detected bits of that stretch read 0101 or 1010
+and then ones, which a pattern such as 0x5FDB or 0xC6FD matches with two
+errors. Without the guard such a match at the found index was accepted and
+every data bit came 16 to 37 bits early (``mark_floor``). With the reset
+table the mark starts at least 12 bits after the found index with the read
+gate 8 bits late (least in zone 1, ``mark_room``). A find that comes later
+than the window counts allow, for example when the first windows miss
+because a new zone's VGA preset has not yet reached the samples, can leave
+the mark inside the guard, and the sector then ends SYNC_MISS
+(``vga_agc_off_zone_write 1``, a known issue).
+
 Skid buffer
 -----------
 
@@ -1657,25 +1673,102 @@ The failing cases of the closed-loop tests at 20 dB have these causes:
 Limits at 26 dB
 ---------------
 
-Over seeds 1 to 48 of ``make accept-uc1`` (48,000 random sectors at 26 dB
-with the reset table and the 2T pad) seeds 1 to 16 pass, and seeds 23, 32
-and 37 fail one sector each. In seeds 23 and 32 the failed sector is a
-two-bit error at a phase error below 0.03 bit, with no slip and the mark
-found, and the floating-point receiver of use case two, run on the same
-samples (``uc1_random +keep_going +float_check``), makes the same errors at
-the same bits. In 30 million zone-0 bits of ``ber_point +zone=0 +snr=26``
-the block made 24 bit errors in 7 sectors and the floating-point receiver
-60 to 78, so such a sector is expected in about one 1,000-sector run in 30.
-These errors are the channel's at 26 dB, not a timing failure.
+The use-case-one acceptance was run in its three modes with the reset table
+and the 2T pad at 26 dB: ``make accept-uc1 UC1_MODES="run8 preset8"
+UC1_SEEDS="1 2 ... 48"`` (96,000 sectors, each zone read eight sectors in a
+row with an offset of its own each, with CTRL.PRESET_ON_READ clear and set)
+and ``UC1_MODES=spindle`` with seeds 1 to 32 (32,000 sectors). No sector
+slips and no mark is accepted at a wrong index. Nine sectors carry two to
+four wrong data bits with the mark found, and they are listed in the
+following table. The floating-point receiver of use case two, run on the
+same samples (``uc1_random +keep_going +float_check``), makes the same
+errors at the same bits in five of them. These are the channel's errors at
+26 dB (over 30 million zone-0 bits of ``ber_point +zone=0 +snr=26`` the
+block made 24 bit errors and the floating-point receiver 60 to 78). The
+other four are timing errors in Acquire, at 0.06 to 0.14 bit of phase
+error after loads of 0.004 to 0.040 % and 0.013 to 0.030 bit, where the
+detector noise passed by the acquisition set's proportional term moves the
+phase. With the earlier acquisition sets (``+loop_gains=gains_acq_trk_kp.txt``)
+seeds 3 to 50 of the run8 mode failed three sectors, one of them a timing
+error (seed 23, sector 58, the same error), and the reset sets failed four
+over seeds 3 to 48, three of them timing errors. The difference is within
+the spread of such small counts, and the reset sets keep the wider pull-in
+of section `Pull-in after a held load`_.
 
-Seed 37 fails sector 781 (zone 1, written 0.122 % fast, gate 5.1 bits into
-the preamble). Its load left -0.073 % and -0.036 bit, and its refinement,
-from twelve windows, -0.096 % and -0.088 bit, a tail of the refined spread
-in the same direction as the load. After the Load hold the loop, with the
-tracking proportional gain, leaves the phase 0.10 to 0.13 bit late through
-Acquire. Data bits 47 and 49 are wrong at -0.121 bit,
-and the floating-point receiver on the same samples makes no error, so this
-sector is a timing failure, one in 48,000.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 12 12 30 24
+
+   * - Mode, seed, sector
+     - Zone
+     - Offset
+     - Gate (bits)
+     - Errors
+     - Floating-point receiver
+   * - run8 13, 37
+     - 4
+     - +0.014 %
+     - +7.19
+     - 4, from data bit 164, phase 0.064 bit
+     - same 4 bits
+   * - run8 23, 58
+     - 15
+     - -0.371 %
+     - -4.41
+     - 2, from data bit 48, phase -0.143 bit
+     - none
+   * - run8 31, 902
+     - 1
+     - -0.338 %
+     - +7.03
+     - 4, from data bit 169, phase 0.068 bit
+     - none
+   * - run8 33 and preset8 33, 253
+     - 2
+     - +0.377 %
+     - -2.70
+     - 2, from data bit 153, phase 0.058 bit
+     - none
+   * - preset8 15, 708
+     - 1
+     - -0.056 %
+     - +4.53
+     - 4, from data bit 1100, phase 0.035 bit
+     - same 4 bits
+   * - preset8 22, 449
+     - 1
+     - +0.196 %
+     - -5.44
+     - 4, from data bit 3505, phase 0.004 bit
+     - same 4 bits
+   * - spindle 23, 579
+     - 0
+     - -0.128 %
+     - +1.84
+     - 2, from data bit 158, phase 0.002 bit
+     - same 2 bits
+   * - spindle 32, 194
+     - 0
+     - +0.025 %
+     - -7.67
+     - 2, from data bit 2255, phase 0.022 bit
+     - same 2 bits
+
+A held start in a zone with refinement windows takes the held frequency
+back only when the refined measurement of its own sector agrees with it
+within FREQ_TOL (512 at reset, 0.006 % of the step in zone 0 and 0.011 %
+in zone 15). The frequency that Acquire starts from is then the refined
+measurement or a held value within that distance of it, so a held start is
+never worse than a measured one by more than FREQ_TOL. The refined
+measurement alone has 0.024 % rms error over all zones at 26 dB, with 3 of
+12,000 preset-mode loads beyond 0.10 % and the worst at 0.125 % (zone 10).
+About half of that tail comes from a first window that opens one to four
+samples before the first transition of the preamble, whose angle lies
+1/128 to 1/32 cycle above the line while its magnitude stays near the mean,
+so neither fit test leaves it out. The rest is noise on the
+window angles. A half weight for a kept first window in the refinement was
+tried and lowered the refined errors beyond 0.08 % only from 37 to 28 of
+12,000 in zones 2, 12 and 13, so it was not adopted.
 
 Without the load refinement, 7 of the 16,000 sectors of seeds 1 to 16
 failed. Their loads lay in the tail of the frequency spread (0.12 to 0.19 %
