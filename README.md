@@ -35,9 +35,9 @@ through APB4. The specification is `doc/interface.rst`.
 | Compactor | Built, bit conservation proved at two lanes |
 | Six radix-4 sliding-block Viterbi engines, postcoder | Built |
 | Timing and gain loops, nine-slot loop, per-zone gains with signed exponents, acquisition-to-tracking switch | Built; below target at 20 dB (known issues) |
-| Acquisition: correlator with image removal, CORDIC, least-squares load that leaves out a first window holding the preamble start, refinement of the load from the windows after the find, held-frequency decision | Built |
+| Acquisition: correlator with image removal, CORDIC, least-squares load that leaves out a first window holding the preamble start, refinement of the load from the windows after the find, held-frequency decision at the refinement | Built |
 | Sequencer: defined outcome of every read-gate restart and zone write, at most eight attempts in flight | Built |
-| Framer: sync search with tolerance, packets and causes, split sectors, loss of lock, eight attempt records | Built |
+| Framer: sync search with tolerance and a guard after the load, packets and causes, split sectors, loss of lock, eight attempt records | Built |
 | 8-beat skid buffer with overflow and ordering rules | Built, beat order proved |
 | Servo estimator: 4 mark and 4 burst windows, shared MAC, two weight banks | Built |
 | APB4 bridge, register file, C header, interrupts and cause counters | Built |
@@ -58,7 +58,7 @@ is not needed. CI installs ccache from Debian.
 | `make formal` | SymbiYosys proofs of the design (compactor bit conservation, NCO phase range, skid beat order, step clamps) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test, or the proof or formal check that the row names (`make formal-mutants` runs the proofs alone), and prints the counts |
 | `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 17 minutes on eight cores shared with a synthesis run) |
-| `make accept-uc1` | Use case one over 1,000 random sectors (`UC1_SEED`, `UC1_SECTORS`; outside CI, which runs four seeds of 32 sectors with `uc1_random` and one of the PR4 target with `uc1_pr4`) |
+| `make accept-uc1` | Use case one over 1,000 random sectors a run (`UC1_SECTORS`) for each seed of `UC1_SEEDS` and each mode of `UC1_MODES`: `spindle` keeps a zone's offset while the zone is read, `run8` reads each zone for eight sectors in a row with an offset of its own each, `preset8` does so with CTRL.PRESET_ON_READ set (outside CI, which runs four seeds of 32 sectors in `spindle` mode, one in each of the other two modes with `uc1_random`, and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
 | `make synth` | ASAP7 synthesis and slow-corner timing of the whole design, or of one unit with `SYNTH_TOP` and `SYNTH_F` (about 90 minutes whole, outside CI) |
@@ -71,17 +71,17 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over 48,000 sectors of `make accept-uc1`, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
+| ADC-to-bit latency, worst bit, reset zone table | 64 words | 60 to 63 words (preset phase), 60 to 64 words (closed loop over the 128,000 sectors of `make accept-uc1` below, zone 0 at 64) | `make test` (`preset_zones`), `make accept-uc1` |
 | Loop delay, interpolator input to NCO update | 10 words or fewer | 9 words, bit-exact against the model | `make test` (`loop_response`) |
 | Delay from the ADC capture edge to the NCO update | 10 words or fewer | 9 + DELAY: 14, 11, 13, 14, 15, 16, 16, 17, 18, 18, 19, 19, 20, 20, 21 and 21 words in zones 0 to 15 with the reset delays, measured in every zone at `vga_code_o` through the gain update of the disturbed word, which the specification places on the edge of its NCO update; above 10 words in every zone | `make test` (`loop_delay_zones`) |
-| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | Seeds 1 to 16: 0 of 16,000 sectors fail. Seeds 17 to 48: 3 of 32,000 fail. Two (seeds 23 and 32, zone 0) have a two-bit error at a phase error below 0.03 bit that the floating-point receiver makes at the same bits on the same samples; one (seed 37, zone 1) has a two-bit error at a phase excursion of 0.12 bit after a refinement in the tail of its spread, which the floating-point receiver does not make (known issues). No sector slips | `make accept-uc1` |
+| Use case one, 26 dB, EPR4, all zones, ±0.4 %, random phase and gate | every bit once and correct | 128,000 sectors: `run8` and `preset8` modes with seeds 1 to 48 (96,000, every sector with an offset of its own, PRESET_ON_READ clear and set) and `spindle` mode with seeds 1 to 32 (32,000). No sector slips and no mark is taken at a wrong index. 9 sectors have 2 to 4 wrong data bits: 5 that the floating-point receiver makes at the same bits on the same samples (channel noise at 26 dB) and 4 timing errors in Acquire at 0.06 to 0.14 bit of phase error (known issues) | `make accept-uc1` |
 | Use case one, 30 dB, PR4, all zones | every bit once and correct | 32 of 32 sectors pass | `make test` (`uc1_pr4`) |
 | Acquisition failures, 26 dB | under 1 in 1,000 | 0 of 1,000 in each of zones 0, 7 and 15 | `make accept-acq` |
 | Phase and frequency error after the load, rms, 26 dB | 0.1 bit, 0.1 % | Load: 0.025 bit and 0.035 % (zone 0), 0.026 bit and 0.038 % (zone 7), 0.023 bit and 0.034 % (zone 15). After the refinement, at its slot: 0.024 bit and 0.022 % (zone 0), 0.028 bit and 0.025 % (zone 7), 0.032 bit and 0.025 % (zone 15), worst of 1,000 0.075, 0.090 and 0.088 % | `make accept-acq` |
-| Acquisition at 20 dB, 1,000 attempts a point | reported | 119 failed (zone 0, 10 with no load), 40 (zone 7, 4 with no load), 30 (zone 15); load 0.047, 0.044 and 0.032 bit, 0.069, 0.071 and 0.060 % rms, refined 0.041, 0.048 and 0.046 % rms | `make accept-acq` |
-| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.53, 1.57, 1.66 % (zones 0, 7, 15); 20 dB: 2.45 % (zone 7), 2.71 % (zone 15), zone 0 slips (44.1 %) | `make test` (`track_jitter`) |
-| BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.67 (zone 0), 0.46 (zone 7), 1.27 (zone 15); 25, 1 and 2 of 489 sectors lost to the sync mark (a missed mark or a false one), reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
-| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 4.9 (zone 0), 14.2 (zone 7), 57.4 (zone 15); jitter 0.153, 0.079 and 0.073 bit rms; 42, 2 and 4 of 489 sectors failed | `make accept-ber` |
+| Acquisition at 20 dB, 1,000 attempts a point | reported | 115 failed (zone 0, 10 with no load), 36 (zone 7, 4 with no load), 21 (zone 15); load 0.047, 0.044 and 0.032 bit, 0.069, 0.071 and 0.060 % rms, refined 0.041, 0.048 and 0.046 % rms | `make accept-acq` |
+| Timing jitter in Track, rms | 5 % of a bit | 26 dB: 1.52, 1.57, 1.60 % (zones 0, 7, 15); 20 dB: 2.36 % (zone 7), 2.57 % (zone 15), zone 0 slips (76.9 %) | `make test` (`track_jitter`) |
+| BER against the floating-point receiver, 20 dB, preset phase, designed taps, adaptation inactive | 1.3 times or less | 0.665 (zone 0), 0.463 (zone 7), 1.265 (zone 15); 25, 1 and 2 of 489 sectors lost to the sync mark (a missed mark or a false one), reported beside the ratio | `make accept-ber BER_ARGS=+preset` |
+| BER with the closed loops, 20 dB, adaptation on | 1.3 times or less, jitter 5 % | 3.6 (zone 0), 8.7 (zone 7), 41.7 (zone 15); jitter 0.131, 0.063 and 0.064 bit rms; 41, 2 and 3 of 489 sectors failed | `make accept-ber` |
 | Servo phase spread against the discrete ML bound | 1.2 times or less | 0.94 and 0.98 (two seeds) | `make test` (`servo_spread`) |
 | Servo result latency | 16 words | 15 words | `make test` (`servo_wedge`, `tb_servo latency`) |
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
@@ -104,11 +104,11 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_skid` | +297.3 | 0 | +29.6 | 0 | 3,831 | 1,204 | 42.5 % | Routed, met |
 | `nrc_compactor` | +979.5 | 0 | +32.3 | 0 | 1,054 | 283 | 43.5 % | Routed, met |
 | `nrc_apb_bridge` | +973.2 | 0 | +28.5 | 0 | 750 | 184 | 50.7 % | Routed, met, both clocks at 2.5 ns |
-| `nrc_acq_slot` | -65.2 | -6,218.7 | +21.3 | 0 | 7,062 | 4,909 | 16.1 % | Routed. Setup fails on 285 endpoints; the worst path runs from the `bit_count_i` input port through the end-of-Acquire compare to the `loop_o` output port, which the two port budgets leave 0.5 ns, and register-to-register paths meet by +1,305 ps |
+| `nrc_acq_slot` | -121.1 | -18,462.1 | +23.2 | 0 | 7,075 | 4,898 | 16.6 % | Routed. Setup fails on paths from the `bit_count_i` input port through the end-of-Acquire compare to the `loop_o` output port, which the two port budgets leave 0.5 ns; register-to-register paths meet by +709.7 ps |
 | `nrc_timing_loop` | | | | not routed | 38,973 (earlier RTL) | | | Not laid out in its current form. A run of an earlier version stopped in detailed route when the machine ran out of memory (+84.1 ps setup and +20.1 ps hold after the clock tree); its loop filter, which the refinement changed, is laid out alone (row below) |
-| `nrc_framer` | +31.7 | 0 | +26.8 | 0 | 29,877 | 9,348 | 41.2 % | Routed, met (second attempt) |
+| `nrc_framer` | +28.4 | 0 | +27.1 | 0 | 30,161 | 9,401 | 41.3 % | Routed, met |
 | `nrc_acq_front` | -14.4 after global route | | +20.4 after global route | not routed | 99,067 | | 40 % | Placed, clock tree built and globally routed; detailed route not completed (it outgrew the machine's 23 GB in its first stage). The worst global-route path runs from the `room_plain_i` input port through the start enable to the correlator's lane phases, a path that in the whole design starts at a flop of the slot part |
-| `nrc_regfile` | -297.7 | -8,326.7 | +35.6 | 0 | 42,700 | 10,946 | 47.2 % | Routed. Setup fails on 33 endpoints; the worst path runs from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets), and register-to-register paths meet by +1,052 ps |
+| `nrc_regfile` | -296.7 | -8,078.2 | +37.4 | 0 | 42,820 | 10,946 | 47.3 % | Routed. Setup fails on paths from the `reg_addr_i` input port through the read select to the `reg_rdata_o` output port, which the two port budgets leave 0.5 ns (in the whole design both ends are bridge flops and the path meets); register-to-register paths meet by +1,125.9 ps |
 | `nrc_delay_line` | +56.9 | 0 | +26.3 | 0 | 7,050 | 1,918 | 44.6 % | Routed, met |
 | `nrc_det_dispatch` | +264.1 | 0 | +35.7 | 0 | 182 | 40 | 41.0 % | Routed, met |
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
@@ -126,9 +126,13 @@ The open items are the following.
 
 | Item | State |
 |---|---|
-| Use case one acceptance | `make accept-uc1` passes on seeds 1 to 16 (16,000 sectors) and fails three sectors over seeds 17 to 48 (32,000). In seeds 23 and 32 a zone-0 sector has one wrong NRZ bit (two data bits after the 1⊕D² postcoder) at a phase error of 0.002 and 0.022 bit, no slip and the mark found, and the floating-point receiver makes the same errors at the same bits on the same samples (`uc1_random +keep_going +float_check`); these are noise errors of the channel at 26 dB (over 30 million zone-0 bits the block makes 24 bit errors in 7 sectors and the floating-point receiver 60 to 78). In seed 37 (sector 781, zone 1, 0.122 % fast, gate 5.1 bits late) the load left -0.073 % and -0.036 bit and its refinement, in the tail of the refined spread, -0.096 % and -0.088 bit; the phase then stays 0.10 to 0.13 bit late through Acquire, and two data bits (47 and 49) are wrong at -0.121 bit, which the floating-point receiver does not make. Every written bit is delivered exactly once in all 48,000 sectors (design notes, section Limits at 26 dB) |
-| 20 dB operation | With the closed loops at 20 dB the BER is 4.9 to 57 times the floating-point receiver's and the jitter 0.07 to 0.15 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and in zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value, so the phase walks through the bit cells in Track in some sectors even after a good load. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
-| Acquisition at 20 dB | 119, 40 and 30 of 1,000 attempts fail in zones 0, 7 and 15, most after loads or refinements beyond the loop's 20 dB pull-in (the worst refined loads reach 0.14 to 0.18 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
+| Use case one acceptance | Over the 128,000 sectors of `make accept-uc1` (three modes, see Measured results) no sector slips and no mark is taken at a wrong index, but 9 sectors carry 2 to 4 wrong data bits, so use case one is not met. Five are channel noise errors that the floating-point receiver makes at the same bits on the same samples (`uc1_random +keep_going +float_check`); over 30 million zone-0 bits at 26 dB the block makes 24 bit errors and the floating-point receiver 60 to 78. Four are timing errors in Acquire, which the floating-point receiver does not make: seed 23 of `run8` (zone 15, -0.143 bit at data bit 48), seed 31 of `run8` (zone 1, 0.068 bit) and seed 33 of `run8` and `preset8` (one written sector of zone 2, 0.058 bit), each after a load within 0.04 % and 0.03 bit. The detector noise that the acquisition proportional term passes into the step moves the phase there; the earlier acquisition sets gave one such error over seeds 3 to 50 of `run8` against three with the reset sets over seeds 3 to 48 (design notes, section Limits at 26 dB). Not mended |
+| 20 dB operation | With the closed loops at 20 dB the BER is 3.6 to 42 times the floating-point receiver's and the jitter 0.06 to 0.13 bit rms, and `track_jitter` slips in zone 0. The Mueller-Muller S-curve falls to zero about 0.3 bit from the sampling point, and in zone 0 the EPR4 detector gain at 20 dB is a sixth of its 26 dB value, so the phase walks through the bit cells in Track in some sectors even after a good load. With adaptation on, the LMS taps also absorb part of the sampling offset. The 20 dB targets of use case two are not met |
+| Acquisition at 20 dB | 115, 36 and 21 of 1,000 attempts fail in zones 0, 7 and 15, most after loads or refinements beyond the loop's 20 dB pull-in (the worst refined loads reach 0.14 to 0.18 %), 10 in zone 0 and 4 in zone 7 because no run of windows passed PRE_THRESH |
+| Pull-in after a held load | A held load whose frequency is 0.14 % from the sector's own loses 6 of 224 sectors over zones 0, 1, 2, 7, 12, 13 and 15, and 71 of 224 at 0.18 % (`pull_in 1`, a listed failure); every sector is read at 0.10 %. The raised acquisition sets widen the pull-in limit from 0.08 to 0.12 % to 0.08 to 0.16 % by zone (design notes, section Pull-in after a held load), and the held decision at the refinement keeps the frequency that Acquire starts from within FREQ_TOL of the refined measurement, whose worst error over 12,000 loads was 0.125 %. A refined load beyond the pull-in of its zone can still slip |
+| Late finds and the mark guard | A mark is taken only from 11 bits after the found index. The reset table leaves at least 12 bits with the read gate 8 bits late (`mark_room`), but a find delayed by weak first windows can leave the written mark inside the guard, and the sector then ends SYNC_MISS. `vga_agc_off_zone_write 1` loses such a sector of zone 1 after one of zone 13, whose VGA preset of 144 against 128 reaches the samples only after the first two windows (a listed failure) |
+| Held take-back | With the reset FREQ_TOL of 512 (0.006 to 0.011 % of the step) a sector at the held frequency itself often rejects it, because the spread of the refined measurement is wider, so LOAD_HELD is then 0 and the loop starts from the refined measurement. The tests of the held decision take their expected outcome from the rule with the model's dF' |
+| Tests of the mark guard | The exact zone-9 case with the mark 0xC6FD does not reproduce in this testbench. `mark_floor` keeps it and fails the earlier rule with the mark 0x5FDB, which matches this channel model's bits after a load with two errors, so what it shows depends on that model |
 | Design review rows 25 and 29 | A start held past the 12-word delay test keeps the old delay (25), and the 8-bit interpolator output loses the lowest ADC codes under a DC offset (29). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Design review rows 37 and 39 | After a restart, a load that lands by slot s + 8 (only with WIN_COUNT or RES_COUNT of 4 or less with 16-sample windows at DELAY 12, never with the reset table) still takes proportional terms of the cut attempt after it, 0.003 bit in the reviewed case (37). A resume takes the required phase from the taps at its attempt's start, so with ADAPT_EN on the resync load ignores the first part's adaptation, 0.073 bit for the reviewed tap change, worked from the formulas only (39). Neither is fixed, and neither has its test yet (`doc/design_review.rst`) |
 | Event-queue room of split attempts | The model does not hold a start for room in the event queue. The specification states the spacing at which an attempt that can split is never held, and the tests keep it. A closer run of split attempts can be held by the block and not by the model |
