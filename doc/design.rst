@@ -1980,15 +1980,15 @@ unit run is judged in the whole-design run.
 Whole design
 ------------
 
-The whole design synthesizes to 446,245 cells with 37,084 flops and
-57,278 um2 of cell area, with both clocks at 2.5 ns. No setup endpoint fails
-at the WC corner and no hold endpoint at either corner. Timing after
-synthesis uses ideal clocks and no wire load, and the recovery and removal
-checks of the reset pins are left to the layout runs, because the reset
-nets have no buffer tree yet. The clock-crossing paths are bounded to one
-period of the receiving clock by ``set_max_delay -ignore_clock_latency`` and
-reported apart. The worst path of each group is given in the following
-table.
+The whole design synthesizes to 445,863 cells with 37,125 flops and
+57,211 um2 of cell area, with both clocks at 2.5 ns. At the WC corner 23
+setup endpoints fail, by at most 21.3 ps, and no hold endpoint fails at
+either corner. Timing after synthesis uses ideal clocks and no wire load,
+and the recovery and removal checks of the reset pins are left to the layout
+runs, because the reset nets have no buffer tree yet. The clock-crossing
+paths are bounded to one period of the receiving clock by
+``set_max_delay -ignore_clock_latency`` and reported apart. The worst path
+of each group is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1998,46 +1998,54 @@ table.
      - Setup slack (ps)
      - Worst path
    * - ``u_acq``
-     - +71.9
-     - Correlator pending-queue pointer to the tone product
-   * - ``clk_i (other units)``
-     - +78.4
-     - Within the servo estimator's CORDIC
+     - -21.3
+     - Within the correlator's CORDIC, from the register after iteration 4
+       to the one after iteration 7 (2 failing endpoints)
    * - ``u_nco``
-     - +101.1
-     - Front-end word through the slot part to the NCO's bit count, 52 cells
-       deep
+     - -19.4
+     - Front-end word through the slot part to the NCO's bit count, 54 cells
+       deep (21 failing endpoints)
+   * - ``clk_i (other units)``
+     - +115.7
+     - Servo output queue pointer to the result product
    * - ``u_det``
-     - +356.3
+     - +406.2
      - Within an engine's result register
    * - ``u_framer``
-     - +467.8
-     - Event queue read pointer to the attempt records
+     - +472.0
+     - Attempt-record read pointer to the loss-of-lock slot
    * - ``u_frontend``
-     - +548.5
+     - +579.3
      - DC estimate update
    * - ``u_interp``
-     - +552.9
+     - +588.2
      - Delay line's estimate delay to the interpolator output
    * - ``u_equalizer``
-     - +659.1
+     - +639.1
      - Pair sums to the equalizer output
    * - ``u_regfile``
-     - +945.7
+     - +1,000.8
      - Bridge address through the next-configuration compare to the
        zone-change flag
    * - ``u_skid``
-     - +1,017.0
+     - +1,079.2
      - TREADY to the beat queue
    * - pclk_i to clk_i
-     - +945.7
+     - +1,000.8
      - The same path, against the 2,500 ps bound
    * - clk_i to pclk_i
      - +2,211.1
      - Bridge response to PRDATA, against the 2,500 ps bound
    * - Hold, BC corner
-     - +28.3
-     - Within the correlator CORDIC
+     - +30.8
+     - Acquisition front outcome register to its output register
+
+The correlator is unchanged since the previous synthesis, in which its
+group met by +71.9 ps. On the start path to the NCO, which met by +101.1 ps
+there, the held decision at the refinement only adds a term from registers
+to the held-load select, which arrives early in the cycle. Both misses come from the technology
+mapping of the flattened design (see below), and they are not yet fixed in
+the RTL.
 
 The start of an attempt reaches the NCO in its own word, through the delay
 line at DELAY 0 and the slot part, and the NCO's load select, lane count and

@@ -154,8 +154,10 @@ The tests that exist are listed in ``dv/tests/tests.txt`` and run by
      - Test
    * - Sectors in every zone, bits exact, latency on every bit
      - ``tb_top preset_zones`` (preset phase), ``tb_top uc1_random``
-       (acquisition over zones, offsets and phases), ``make accept-uc1``
-       (1,000 sectors, failures listed in the README), ``tb_top uc1_random
+       (acquisition over zones, offsets and phases), ``tb_top uc1_random`` 5
+       and 6 (zones read in runs of eight sectors with an offset each, with
+       PRESET_ON_READ clear and set), ``make accept-uc1`` (1,000 sectors a
+       seed in each of its modes, failures listed in the README), ``tb_top uc1_random
        233`` (one zone-1 sector 0.205 % slow with the gate 4 bits ahead of
        the preamble, pinned by ``+uc1_zone``, ``+uc1_offset`` and
        ``+uc1_gate``), ``tb_top uc1_random`` 23 and 48 (32 sectors in zone
@@ -608,8 +610,8 @@ end of the test ``ber_float.py --sectors`` gives a ``FLOAT`` line for each
 with the data-bit positions of the errors of both receivers. The failed
 sectors still fail the test.
 
-In seeds 23 and 32 of ``make accept-uc1`` one zone-0 sector each fails this
-way, with two data errors two bits apart (bits 158 and 160 of sector 579,
+In seeds 23 and 32 of ``make accept-uc1`` in its ``spindle`` mode one
+zone-0 sector each fails this way, with two data errors two bits apart (bits 158 and 160 of sector 579,
 and 2255 and 2257 of sector 194). The floating-point receiver makes the same
 errors with either tap design, so they are noise errors of the channel at
 26 dB. ``ber_point +zone=0 +snr=26 +adapt_off +offset=0.004`` over 30.0

@@ -489,6 +489,16 @@ class TableDetector:
         self.curve = None
 
 
+def zone_detectors(zone, args, cases):
+    """Detectors of one zone at the low and mid SNR, and the span of margins"""
+    rng = np.random.default_rng([args.seed, zone])
+    low = [Detector(name, case, zone, args.snr_low, args, rng) for name, case in cases]
+    mid = [Detector(name, case, zone, args.snr_mid, args, rng) for name, case in cases]
+    high = [Detector(name, case, zone, args.snr_high, args, rng, curve=False)
+            for name, case in cases]
+    return low, mid, low + high
+
+
 def check_zone(zone, args, cases, sets, table):
     """Smallest phase margins and pull-in of one zone's given sets"""
     acq_codes, trk_codes = sets[zone]
@@ -496,12 +506,7 @@ def check_zone(zone, args, cases, sets, table):
         span = [TableDetector(table[zone][i]) for i in (0, 1, 4, 5)]
         return {"zone": zone, "acq_margin": worst_margin(zone, acq_codes, span),
                 "trk_margin": worst_margin(zone, trk_codes, span)}
-    rng = np.random.default_rng([args.seed, zone])
-    low = [Detector(name, case, zone, args.snr_low, args, rng) for name, case in cases]
-    mid = [Detector(name, case, zone, args.snr_mid, args, rng) for name, case in cases]
-    high = [Detector(name, case, zone, args.snr_high, args, rng, curve=False)
-            for name, case in cases]
-    span = low + high
+    low, mid, span = zone_detectors(zone, args, cases)
     switch = int(args.acq_bits / (8.0 / samples_per_bit(zone)))
     return {
         "zone": zone,
@@ -572,12 +577,7 @@ def rst_table(rows):
 
 def design_zone(zone, args, cases, measured):
     """Both gain sets of one zone and their figures"""
-    rng = np.random.default_rng([args.seed, zone])
-    low = [Detector(name, case, zone, args.snr_low, args, rng) for name, case in cases]
-    mid = [Detector(name, case, zone, args.snr_mid, args, rng) for name, case in cases]
-    high = [Detector(name, case, zone, args.snr_high, args, rng, curve=False)
-            for name, case in cases]
-    span = low + high
+    low, mid, span = zone_detectors(zone, args, cases)
     required = required_error(zone, measured)
     acq_codes, k1, reach, acq_margin = design_acquisition(zone, low, span, required, args)
     trk_codes, trk_margin = design_tracking(zone, low, mid, span, k1, args)

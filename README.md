@@ -57,7 +57,7 @@ is not needed. CI installs ccache from Debian.
 | `make coverage` | Builds the benches with coverage, runs the test list once on them and fails below 90 % of RTL lines or branches or on a cover point neither hit nor waived |
 | `make formal` | SymbiYosys proofs of the design (compactor bit conservation, NCO phase range, skid beat order, step clamps) |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test, or the proof or formal check that the row names (`make formal-mutants` runs the proofs alone), and prints the counts |
-| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 17 minutes on eight cores shared with a synthesis run) |
+| `make ci` | Lint, elaboration, coverage (which runs the test list once on coverage-built benches), formal and mutants, going on past a failed stage; this is the test command that CI runs (`.ci/run`, 24 minutes on eight cores shared with a synthesis and a layout run) |
 | `make accept-uc1` | Use case one over 1,000 random sectors a run (`UC1_SECTORS`) for each seed of `UC1_SEEDS` and each mode of `UC1_MODES`: `spindle` keeps a zone's offset while the zone is read, `run8` reads each zone for eight sectors in a row with an offset of its own each, `preset8` does so with CTRL.PRESET_ON_READ set (outside CI, which runs four seeds of 32 sectors in `spindle` mode, one in each of the other two modes with `uc1_random`, and one of the PR4 target with `uc1_pr4`) |
 | `make accept-acq` | `acq_stats` with 1,000 attempts at 26 dB in zones 0, 7 and 15, failing on any failed attempt, with the 20 dB figures reported beside them (outside CI, which runs 128 attempts) |
 | `make accept-ber` | Use case two with the closed loops, 2 million bits in zones 0, 7 and 15 against the floating-point receiver, with failed sectors and jitter reported beside the ratio; `BER_ARGS=+preset` reads with the preset phase (outside CI, which runs two short points) |
@@ -87,9 +87,9 @@ were measured on the landed RTL with seed 1 unless a seed is named.
 | Detector throughput | 8 bits a word, sustained | 8 bits a word | `make test` (`tb_det full_rate`) |
 | RTL coverage | 90 % of lines and branches | 96.9 % of lines, 96.5 % of branches; every cover point hit but `LockSumSaturates_C`, which is waived as unreachable | `make coverage` |
 | Mutants | every row killed or proved, at most two waived | 66 rows: 46 killed by tests, 1 killed by a formal check, 19 proved equivalent by a tool, none waived, no survivor | `make mutants` |
-| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | +71.9 ps, no failing endpoint (worst in the acquisition front, from the correlator's pending-queue pointer to the tone product; the servo CORDIC +78.4 ps, the start path to the NCO +101.1 ps); the clock crossings meet by +945.7 ps and +2,211.1 ps against their one-period bounds | `make synth` |
-| Whole design, hold slack, BC corner, before placement | 0 ps or more | +28.3 ps, no failing endpoint | `make synth` |
-| Cells, whole design | 145,000 to 160,000 (plan estimate) | 446,245 cells, 37,084 flops, 57,278 um2 | `make synth` |
+| Whole design, setup slack at 2.5 ns (`clk_i` and `pclk_i`), WC corner, before placement | 0 ps or more | -21.3 ps, 23 failing endpoints: 2 within the correlator's CORDIC (-21.3 ps) and 21 on the start path from the front-end word through the slot part to the NCO's bit count (-19.4 ps); every other group meets, the next worst by +115.7 ps, and the clock crossings meet by +1,000.8 ps and +2,211.1 ps against their one-period bounds (known issues) | `make synth` |
+| Whole design, hold slack, BC corner, before placement | 0 ps or more | +30.8 ps, no failing endpoint | `make synth` |
+| Cells, whole design | 145,000 to 160,000 (plan estimate) | 445,863 cells, 37,125 flops, 57,211 um2 | `make synth` |
 
 The area of each unit, with an estimate from its datapath, is given in the
 design notes (`doc/design.rst`, section Area). The layout figures of each
@@ -114,7 +114,7 @@ and BC corners after routing, and hold slack the worse of both.
 | `nrc_det_postcoder` | +1,118.8 | 0 | +36.5 | 0 | 603 | 113 | 54.0 % | Routed, met |
 | `nrc_det_merge` | +70.7 | 0 | +36.7 | 0 | 27,885 | 8,437 | 44.0 % | Routed, met |
 | `nrc_loop_filter` (part of the timing loop) | +97.8 | 0 | +44.5 | 0 | 7,913 | 2,112 | 41.0 % | Routed, met (with the integrator hold after a start) |
-| `nrc_acq_fit` (part of the acquisition front) | -56.3 | -664.1 | +37.0 | 0 | 43,448 | 11,752 | 42.9 % | Routed. Setup fails on 16 endpoints, all from the `win_count_i` input port through the origin select to the `origin_o` output port (0.5 ns between the two port budgets); register-to-register paths meet by +481 ps |
+| `nrc_acq_fit` (part of the acquisition front) | -73.4 | -1,110.3 | +28.5 | 0 | 43,317 | 11,676 | 43.1 % | Routed. Setup fails only on paths from the `win_count_i` input port through the origin select to the `origin_o` output port (0.5 ns between the two port budgets); register-to-register paths meet by +315.1 ps |
 | `nrc_interp` | +190.9 | 0 | +30.9 | 0 | 25,788 | 7,192 | 40.8 % | Routed, met |
 | `nrc_servo` | +50.7 | 0 | +23.7 | 0 | 46,328 | 12,646 | 42.2 % | Routed, met |
 | `nrc_acq` whole, `nrc_equalizer` | | | | | | | | Not run |
@@ -141,8 +141,9 @@ The open items are the following.
 | Stimulus of `timeout_wedge` | In about one case in 640 the random data ahead of the preamble is found as a preamble, so that case tests no timeout (seed 15, case 21). The listed seeds have no such case, and the test does not yet redraw one |
 | Cover point | `LockSumSaturates_C` in the timing loop is unreachable: a word sum of slicer error magnitudes is at most 512 for any legal target, below the 2047 at which it saturates (waived with that reason) |
 | Mutant draw | The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
+| Whole-design setup | `make synth` misses setup at 2.5 ns by up to 21.3 ps on 23 endpoints before placement: within the correlator's CORDIC (unchanged RTL, +71.9 ps in the previous synthesis) and on the start path from the front-end word through the slot part to the NCO's bit count (+101.1 ps before). The technology mapping of the flattened design moves group slacks by up to about 300 ps between runs of nearly equal RTL (design notes, section Whole design). Not fixed in the RTL |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. Units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again, nor were the acquisition fit and slot unit after their last changes (the signed load-step compare, the required-phase banks and the entry flag). The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. The framer, the register file, the acquisition fit and the acquisition slot unit were laid out from the landed RTL; units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
