@@ -2067,7 +2067,8 @@ design with the crossing bounds.
 
 The paths that fail in the unit runs of the acquisition unit, the timing
 loop and the register file start or end at unit ports whose budgets do not
-apply inside the whole design, where they meet with the slack above.
+apply inside the whole design, where they have the slack above. Of these
+only the start path through the slot part to the NCO misses there.
 
 Area
 ----

@@ -143,7 +143,7 @@ The open items are the following.
 | Mutant draw | The interpolator and the correlator have two rows each, one short of the three rows a unit should have |
 | Whole-design setup | `make synth` misses setup at 2.5 ns by up to 21.3 ps on 23 endpoints before placement: within the correlator's CORDIC (unchanged RTL, +71.9 ps in the previous synthesis) and on the start path from the front-end word through the slot part to the NCO's bit count (+101.1 ps before). The technology mapping of the flattened design moves group slacks by up to about 300 ps between runs of nearly equal RTL (design notes, section Whole design). Not fixed in the RTL |
 | Area | The whole design is about three times the plan estimate. The equalizer and framer were reduced (sections Area and Excess of the design notes); the acquisition unit, the register file and a second slicer in the LMS unit are above their estimates and were not changed |
-| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops with positive slack. The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. The framer, the register file, the acquisition fit and the acquisition slot unit were laid out from the landed RTL; units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
+| Layout | Fourteen units are routed with no violation and met (`make pnr`): the detector engine, dispatch, merge and postcoder, the NCO, the front end, the delay line, the loop filter, the skid buffer, the compactor, the framer, the APB bridge, the interpolator and the servo estimator. The acquisition slot unit, the acquisition fit and the register file are routed with no violation but miss setup on paths from input ports to output ports of their unit runs, which the two port budgets leave 0.5 ns and which the whole-design run times between flops, with positive slack but for the start path through the slot part to the NCO (-19.4 ps, see Whole-design setup). The acquisition front (99,067 cells) reached global route at -14.4 ps setup and +20.4 ps hold, and its detailed route, run alone, outgrew the machine's 23 GB (over 21 GB in its first stage) and was stopped, so it has not been completed. The timing loop is not laid out in its current form (its loop filter is), and the acquisition unit whole and the equalizer are above what this machine routes. The framer, the register file, the acquisition fit and the acquisition slot unit were laid out from the landed RTL; units whose only change is the wider configuration and status structs (a REFINE field, LOAD_REFINED and the zone-change flag) were not laid out again. The compactor is laid out at its default parameters, which are those of the top |
 | Gate-level checks | The synthesized netlist has not been simulated, and no run from X in Icarus has been made |
 
 ## Layout
